@@ -1,0 +1,16 @@
+FLOW_TOOLS := gatesyn poppy eqcheck laypnr
+
+# simulation; the test runner fills in the fields in braces
+SIM := poppy
+SIM_RUN = poppy sim --timescale 1ns/1ps --top {top} --seed {seed}
+SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
+
+# elaboration checks on the sources
+ELAB_CMD = gatesyn lint --rules chip --no-latches \
+	$(addprefix --blackbox ,$(MACROS)) $(addprefix --ours ,$(MODEL_FILES))
+
+# synthesis, driven by the SYNTH_* variables that the Makefile exports
+SYNTH_CMD = gatesyn tools/synth.tcl
+SYNTH_REPORT = python3 tools/synth_report.py
+
+TOOL_VERSIONS = for tool in $(FLOW_TOOLS); do $$tool --version | grep -v '^generated-by'; done

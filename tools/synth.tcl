@@ -1,0 +1,58 @@
+# file lists follow the -F rule: paths are relative to the list
+proc list_files {list_file} {
+  set dir [file dirname $list_file]
+  set handle [open $list_file]
+  set text [regsub -all -line {(//|#).*$} [read $handle] {}]
+  close $handle
+  set files {}
+  set words [regexp -all -inline {\S+} $text]
+  for {set i 0} {$i < [llength $words]} {incr i} {
+    set word [lindex $words $i]
+    if {$word eq "-F"} {
+      incr i
+      lappend files {*}[list_files [file join $dir [lindex $words $i]]]
+    } elseif {[string index $word 0] eq "-" || [string index $word 0] eq "+"} {
+      error "$list_file: option $word is not read here"
+    } else {
+      lappend files [file join $dir $word]
+    }
+  }
+  return $files
+}
+
+set top $::env(SYNTH_TOP)
+set out $::env(SYNTH_OUT)
+
+# libraries, macros last
+foreach lib $::env(SYNTH_LIBS) {
+  read_liberty $lib
+}
+
+# sources
+set rtl_options [list -top $top]
+foreach define $::env(SYNTH_DEFINES) {
+  lappend rtl_options -define $define
+}
+foreach parameter $::env(SYNTH_PARAMS) {
+  lappend rtl_options -parameter $parameter
+}
+read_rtl {*}$rtl_options {*}[list_files $::env(SYNTH_LIST)]
+
+set_design_rules -same_polarity
+
+# Count the load of wide fan-outs to register and macro pins, which the
+# default estimate leaves to layout; the netlist itself stays unbuffered.
+set_layout_estimate -figures {pin_trees 4}
+set_thread_count $::env(SYNTH_THREADS)
+read_sdc $::env(SYNTH_SDC)
+
+synthesize
+write_netlist $out/$top.v
+
+# reports
+report_results > $out/results.rpt
+report_cell_usage > $out/cells.rpt
+report_memories > $out/memories.rpt
+report_checks -path_count 20000 -format end > $out/endpoints.rpt
+report_checks -path_count 5 > $out/paths.rpt
+report_estimate > $out/estimate.rpt
