@@ -1,0 +1,123 @@
+RTL_F ?= rtl/sqs_eru.f
+COMMON_F := rtl/sqs_common.f
+MODEL_F := rtl/sqs_model.f
+TESTS_LIST := dv/tests.list
+BUILD := build
+
+SEED ?= 1
+NUM_TAGS ?= 1024
+NUM_IOQ ?= 64
+NUM_DMA ?= 4
+TEST ?=
+JOBS ?= $(shell nproc)
+
+MACROS := fakeregfile_128x64
+MODEL_FILES := $(addprefix $(dir $(MODEL_F)),$(shell cat $(MODEL_F)))
+
+include tools/flow.mk
+
+SIZE_DEFINES = -DSQS_NUM_TAGS=$(NUM_TAGS) -DSQS_NUM_IOQ=$(NUM_IOQ) -DSQS_NUM_DMA=$(NUM_DMA)
+
+# NUM_TAGS:NUM_IOQ:NUM_DMA of every shipped build
+BUILD_SIZES := 1024:64:4 64:1:1 4096:128:8 64:128:8 4096:1:1
+
+# common pieces checked one top at a time: module,PARAMETER=VALUE,..
+COMMON_BUILDS := \
+	sqs_ram_1r1w,DEPTH=64,WIDTH=8 \
+	sqs_ram_1r1w,DEPTH=50,WIDTH=8 \
+	sqs_ram_1r1w,DEPTH=1024,WIDTH=10 \
+	sqs_ram_1r1w,DEPTH=300,WIDTH=72 \
+	sqs_ram_2w1r,DEPTH=64,WIDTH=8 \
+	sqs_ram_2w1r,DEPTH=1024,WIDTH=64 \
+	sqs_fifo,DEPTH=1 \
+	sqs_fifo,DEPTH=5 \
+	sqs_fifo,DEPTH=8 \
+	sqs_rr_arb,N=1 \
+	sqs_rr_arb,N=24 \
+	sqs_reg_slice,WIDTH=8 \
+	sqs_sync,STAGES=3,WIDTH=3
+
+CHECKED_TOOLS = $(FLOW_TOOLS) verilator slang verible-verilog-format python3
+
+VERILATOR_LINT = verilator --lint-only -Wall --quiet rtl/lint/verilator.vlt
+SLANG_LINT = slang --quiet -F rtl/lint/slang.f
+
+# synthesis of the whole block at full size on the slow corner
+SYNTH_TOP ?= sqs_eru
+SYNTH_F ?= $(RTL_F)
+SYNTH_PARAMS ?=
+SYNTH_SDC ?= syn/sqs_eru.sdc
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
+WC_LIBS = \
+	$(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	$(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	$(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	$(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	$(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+MACRO_LIBS = $(addprefix $(LIB_DIR)/,$(addsuffix .lib,$(MACROS)))
+
+.PHONY: all lint test elab synth clean check-tools versions
+
+all: lint test elab
+
+# split "top,A=1,B=2" into $$top and $$params for the recipes below
+SPLIT_BUILD = set -- $$(echo $$build | tr , ' '); top=$$1; shift; params=$$(printf -- '-G%s ' "$$@")
+SPLIT_SIZE = set -- $$(echo $$size | tr : ' '); \
+	defines="-DSQS_NUM_TAGS=$$1 -DSQS_NUM_IOQ=$$2 -DSQS_NUM_DMA=$$3"
+
+lint:
+	@set -e; for build in $(COMMON_BUILDS); do \
+	  $(SPLIT_BUILD); echo "lint $$build"; \
+	  $(VERILATOR_LINT) --top-module $$top $$params -F $(COMMON_F) -F $(MODEL_F); \
+	  $(SLANG_LINT) --top $$top $$params -F $(COMMON_F) -F $(MODEL_F); \
+	done
+	@set -e; if [ ! -f $(RTL_F) ]; then echo "lint: $(RTL_F) not found, block not linted"; exit 0; fi; \
+	for size in $(BUILD_SIZES); do \
+	  $(SPLIT_SIZE); echo "lint sqs_eru $$size"; \
+	  $(VERILATOR_LINT) --top-module sqs_eru $$defines -F $(RTL_F) -F $(MODEL_F); \
+	  $(SLANG_LINT) --top sqs_eru $$defines -F $(RTL_F) -F $(MODEL_F); \
+	done
+
+test:
+	@mkdir -p $(BUILD)/test
+	@SIM_RUN='$(SIM_RUN)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' python3 dv/run_tests.py \
+	  --list $(TESTS_LIST) --out $(BUILD)/test --seed $(SEED) --jobs $(JOBS) \
+	  --sizes $(NUM_TAGS) $(NUM_IOQ) $(NUM_DMA) $(addprefix --test ,$(TEST))
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for build in $(COMMON_BUILDS); do \
+	  $(SPLIT_BUILD); echo "elab $$build"; \
+	  $(ELAB_CMD) --top $$top $$params -F $(COMMON_F) > $(BUILD)/elab/$$build.log 2>&1 \
+	    || { cat $(BUILD)/elab/$$build.log; exit 1; }; \
+	done
+	@set -e; if [ ! -f $(RTL_F) ]; then echo "elab: $(RTL_F) not found, block not checked"; exit 0; fi; \
+	for size in $(BUILD_SIZES); do \
+	  $(SPLIT_SIZE); echo "elab sqs_eru $$size"; \
+	  $(ELAB_CMD) --top sqs_eru $$defines -F $(RTL_F) > $(BUILD)/elab/sqs_eru_$$size.log 2>&1 \
+	    || { cat $(BUILD)/elab/sqs_eru_$$size.log; exit 1; }; \
+	done
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@test -f $(SYNTH_F) || { echo "synth: $(SYNTH_F) not found"; exit 1; }
+	@rm -rf $(BUILD)/synth
+	@mkdir -p $(BUILD)/synth
+	@echo "synth $(SYNTH_TOP) $(SYNTH_PARAMS)"
+	@SYNTH_TOP=$(SYNTH_TOP) SYNTH_LIST=$(SYNTH_F) SYNTH_PARAMS='$(SYNTH_PARAMS)' \
+	  SYNTH_DEFINES='$(patsubst -D%,%,$(SIZE_DEFINES))' SYNTH_LIBS='$(WC_LIBS) $(MACRO_LIBS)' \
+	  SYNTH_SDC=$(SYNTH_SDC) SYNTH_OUT=$(BUILD)/synth SYNTH_THREADS=$(JOBS) \
+	  $(SYNTH_CMD) > $(BUILD)/synth/synth.log 2>&1 || { tail -20 $(BUILD)/synth/synth.log; exit 1; }
+	@$(SYNTH_REPORT) $(BUILD)/synth $(MACROS)
+
+check-tools:
+	@for tool in $(CHECKED_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+	@echo "found: $(CHECKED_TOOLS)"
+
+versions:
+	@$(TOOL_VERSIONS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,879 @@
+Squaresail-ERU interface specification
+======================================
+
+Squaresail-ERU (top module ``sqs_eru``) is the reset and error-recovery engine
+of an NVMe controller. It keeps one record for every command in flight, sits in
+line on the descriptor, descriptor-done and completion streams, and watches the
+AXI port of every engine through passive taps. It moves no data. This document
+states what is seen at the ports and registers, and is the reference for the
+testbench and the reference model.
+
+Clock, reset and parameters
+---------------------------
+
+There is one clock, ``i_clk`` (533 MHz, 1.875 ns). Every port, APB4 included,
+is synchronous to it except ``i_flr_req``, which passes through a two-stage
+synchronizer.
+
+``i_rst_n`` is synchronous and active low and resets the whole block. While it
+is low, and in the first cycle after it rises, every valid and every ready
+output is low, so no port accepts a transfer while the logic behind it is in
+reset. From the second cycle after ``i_rst_n`` rises every port works: the
+APB port answers, host register writes are taken and the controller is in the
+disabled state with ``CC = 0``, every queue idle with epoch 0, every tag free,
+every register at its reset value and the event log empty. Nothing relies on
+the initial value of a flop or a RAM. The controller resets run by the block
+(CC.EN, NSSR, FLR) are sequences, not clock-domain resets, and are described
+under `Controller`_.
+
+The sizes are package parameters of ``sqs_pkg``, set at compile time by the
+macros ``SQS_NUM_TAGS``, ``SQS_NUM_IOQ`` and ``SQS_NUM_DMA``.
+
+========== ======= ================= ==========================================
+parameter  default tested at         meaning
+========== ======= ================= ==========================================
+NUM_TAGS   1024    64, 1024, 4096    commands in flight
+NUM_IOQ    64      1, 64, 128        I/O queue pairs, QID 1 to NUM_IOQ
+NUM_DMA    4       1, 4, 8           read engines, and as many write engines
+DESC_W     128     128               descriptor payload, opaque to the block
+========== ======= ================= ==========================================
+
+Derived widths: ``TAG_W = clog2(NUM_TAGS)``, ``QID_W = clog2(NUM_IOQ+1)``
+(at least 1), ``CID_W = 16``, ``EPOCH_W = 4``, ``GEN_W = 4``,
+``STATUS_W = 16``, ``AXI_ID_W = max(TAG_W, QID_W)``, ``STRB_W = 32``.
+
+Engines are numbered for the quiesce, reset and tap port groups:
+
+=================== ======================= ================================
+engine index        engine                  AXI ID on its port
+=================== ======================= ================================
+0                   SQ fetch                SQID
+1 to NUM_DMA        read engines RD0, RD1.. tag of the command
+NUM_DMA+1 to 2N     write engines WR0, WR1.. tag of the command
+2*NUM_DMA+1         CQ post                 CQID
+2*NUM_DMA+2         MSI-X                   any
+=================== ======================= ================================
+
+The data engines alone have descriptor, done and cancel ports, numbered
+``d = 0`` to ``2*NUM_DMA-1`` (RD0 first, WR0 at ``d = NUM_DMA``); data engine
+``d`` is engine ``d+1``. Read engines read host memory over AXI and write
+engines write it.
+
+Streams
+-------
+
+Every stream is valid/ready. A transfer takes place in a cycle where both are
+high. Valid never waits for ready, and once raised, valid and the payload hold
+until the transfer, with one exception: the completion and release outputs are
+flushed at the start of silent mode (see `Silent mode`_) and their valid may
+fall without a transfer there. Ready may depend on valid. Pulse outputs without
+ready (the insert response) are valid for one cycle and cannot be refused.
+
+Top-level ports
+---------------
+
+APB4 firmware port
+~~~~~~~~~~~~~~~~~~
+
+=================== ===== ==== ===============================================
+port                dir   bits meaning
+=================== ===== ==== ===============================================
+i_apb_psel          in    1    select
+i_apb_penable       in    1    access phase
+i_apb_pwrite        in    1    write
+i_apb_paddr         in    12   byte address, bits 1:0 ignored
+i_apb_pwdata        in    32   write data
+i_apb_pstrb         in    4    byte strobes, all four must be set for a write
+i_apb_pprot         in    3    ignored
+o_apb_pready        out   1    high in every access phase (no wait states)
+o_apb_prdata        out   32   read data, valid with pready
+o_apb_pslverr       out   1    error, valid with pready
+o_fw_irq            out   1    level, ``IRQ_STATUS & IRQ_ENABLE`` not zero
+=================== ===== ==== ===============================================
+
+``o_apb_pready`` is low while ``i_rst_n`` is low and in the first cycle after.
+An access whose setup phase falls in that cycle completes in the following
+cycle as usual. A write with a strobe other than 4'hf is ignored and answered
+with PSLVERR.
+
+Host registers and status
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The PCIe core's BAR decoder forwards every host write to the NVMe controller
+registers that the block owns. Writes are 32 bits wide.
+
+=================== ===== ==== ===============================================
+port                dir   bits meaning
+=================== ===== ==== ===============================================
+i_hreg_valid        in    1    host register write
+o_hreg_ready        out   1    write taken
+i_hreg_addr         in    8    byte offset in the controller register space
+i_hreg_data         in    32   write data
+o_csts_rdy          out   1    CSTS.RDY
+o_csts_cfs          out   1    CSTS.CFS
+o_csts_shst         out   2    CSTS.SHST
+o_csts_nssro        out   1    CSTS.NSSRO
+i_flr_req           in    1    FLR request level, asynchronous
+o_flr_ack           out   1    FLR acknowledge level
+=================== ===== ==== ===============================================
+
+======== ========= ============================================================
+offset   register  fields used
+======== ========= ============================================================
+0x14     CC        EN (bit 0), SHN (bits 15:14); other bits kept and ignored
+0x1C     CSTS      writing 1 to bit 4 clears NSSRO
+0x20     NSSR      the value 0x4E564D65 ("NVMe") starts a subsystem reset
+0x24     AQA       ASQS (bits 11:0), ACQS (bits 27:16), zero-based sizes
+0x28     ASQ       admin SQ base, low word
+0x2C     ASQ       admin SQ base, high word
+0x30     ACQ       admin CQ base, low word
+0x34     ACQ       admin CQ base, high word
+======== ========= ============================================================
+
+Writes to other offsets are taken and ignored. ``o_hreg_ready`` is high except
+in reset, in the cycle after it, and from an FLR request until its acknowledge
+falls. AQA, ASQ and ACQ are taken at any time but only read when CC.EN rises.
+
+SQ fetch engine
+~~~~~~~~~~~~~~~
+
+=================== ===== ========= ==========================================
+port                dir   bits      meaning
+=================== ===== ========= ==========================================
+i_ins_valid         in    1         insert request
+o_ins_ready         out   1         insert taken
+i_ins_sqid          in    QID_W     SQ of the fetched command
+i_ins_cid           in    16        command identifier
+i_ins_epoch         in    4         SQ epoch the fetch engine holds
+i_ins_aer           in    1         Asynchronous Event Request, watchdog-exempt
+o_ins_rsp_valid     out   1         insert response, one per taken insert
+o_ins_rsp_ok        out   1         1 accepted, 0 refused
+o_ins_rsp_tag       out   TAG_W     tag given to the command
+o_ins_rsp_gen       out   4         tag generation
+o_ins_rsp_sqid      out   QID_W     echo of the request
+o_ins_rsp_cid       out   16        echo of the request
+o_qctl_valid        out   1         queue-control command
+i_qctl_ready        in    1
+o_qctl_op           out   1         0 ENABLE, 1 FENCE
+o_qctl_qid          out   QID_W
+o_qctl_epoch        out   4         epoch to use from now on (ENABLE)
+i_fack_valid        in    1         fence acknowledge
+o_fack_ready        out   1
+i_fack_qid          in    QID_W
+o_gfence            out   1         global fence level
+i_gfence_ack        in    1         global fence acknowledge level
+o_adm_sq_base       out   64        admin SQ base (from ASQ)
+o_adm_sq_size       out   12        admin SQ size, zero-based (AQA.ASQS)
+o_adm_cq_base       out   64        admin CQ base (from ACQ)
+o_adm_cq_size       out   12        admin CQ size, zero-based (AQA.ACQS)
+=================== ===== ========= ==========================================
+
+Insert responses come in the order the inserts were taken, each at most 4
+cycles after its insert, and are never back-pressured. ``o_ins_ready`` is low
+while no tag is free, except in silent mode. An accepted insert is answered with
+``ok = 1``, the tag and its generation. A refused insert is answered with
+``ok = 0``, takes no tag and counts in ``DROP_CNT[INS_REFUSED]``. An insert is
+refused when any of these holds:
+
+* the block is in silent mode;
+* the SQ is neither active nor draining;
+* ``i_ins_epoch`` is not the SQ's epoch;
+* the SQ's fence has been acknowledged since it was last enabled;
+* the global fence is raised and acknowledged.
+
+An insert refused for either of the last two reasons also raises the event
+PROTO_INSERT.
+
+A queue-control ENABLE tells the fetch engine to start fetching the SQ with the
+given epoch. A FENCE tells it to stop fetching the SQ. The fetch engine
+answers every FENCE with one fence acknowledge for that QID, once every command
+it fetched from the SQ has been inserted (or refused) and none is in progress.
+It may still insert commands fetched before the acknowledge. A fence
+acknowledge for a QID that has no fence outstanding is dropped and counted in
+``DROP_CNT[FENCE_ACK]``.
+
+The global fence is a four-phase pair. ``o_gfence`` rises to stop all fetching.
+The fetch engine raises ``i_gfence_ack`` once nothing is in progress and every
+fetched command has been inserted or refused, and holds it while ``o_gfence``
+is high. ``o_gfence`` falls when the controller is next enabled, and
+``i_gfence_ack`` then falls.
+
+``o_adm_*`` hold the values of AQA, ASQ and ACQ captured when CC.EN last rose.
+They are stable while CSTS.RDY is set.
+
+Data path: descriptors, done reports, cancels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+All ports below are arrays over the data engines, index ``d``.
+
+=================== ===== ========= ==========================================
+port                dir   bits      meaning
+=================== ===== ========= ==========================================
+i_desc_valid        in    1         descriptor from the command processor
+o_desc_ready        out   1
+i_desc_tag          in    TAG_W
+i_desc_gen          in    4
+i_desc_sqid         in    QID_W
+i_desc_epoch        in    4
+i_desc_payload      in    DESC_W    opaque
+o_edesc_valid       out   1         descriptor forwarded to data engine d
+i_edesc_ready       in    1
+o_edesc_tag         out   TAG_W
+o_edesc_gen         out   4
+o_edesc_payload     out   DESC_W
+i_edone_valid       in    1         done report from data engine d
+o_edone_ready       out   1
+i_edone_tag         in    TAG_W
+i_edone_gen         in    4
+i_edone_flushed     in    1         descriptor flushed, not carried out
+i_edone_err         in    1         a burst of it ended with SLVERR or DECERR
+o_done_valid        out   1         done report to the command processor
+i_done_ready        in    1
+o_done_tag          out   TAG_W
+o_done_gen          out   4
+o_done_flushed      out   1
+o_done_err          out   1
+o_cancel_valid      out   1         cancel of one command at data engine d
+i_cancel_ready      in    1
+o_cancel_tag        out   TAG_W
+o_cancel_gen        out   4
+=================== ===== ========= ==========================================
+
+A descriptor is one unit of data movement for a command, which the engine
+carries out as one or more AXI bursts using the tag as AXI ID. The engine
+sends exactly one done report for every descriptor it was given, after the last
+of its bursts has ended (WLAST sent and B received, or every R beat taken), or
+with ``flushed = 1`` if it did not carry the descriptor out in full. A
+descriptor that quiesce or a cancel cut short is reported flushed, including
+the one in progress when the quiesce came. ``err`` is set when any burst of the
+descriptor ended with SLVERR or DECERR.
+
+On a cancel the engine flushes every queued descriptor of that tag and
+generation and ends the one in progress at the next burst boundary (a started
+write burst is finished to WLAST with zero strobes), reporting each flushed.
+A cancel names the generation, so an engine ignores a cancel for a tag that has
+since been reused.
+
+Release and completion
+~~~~~~~~~~~~~~~~~~~~~~
+
+=================== ===== ========= ==========================================
+port                dir   bits      meaning
+=================== ===== ========= ==========================================
+o_rel_valid         out   1         a command ended by abort
+i_rel_ready         in    1
+o_rel_tag           out   TAG_W
+o_rel_gen           out   4
+o_rel_cause         out   3         abort cause
+i_cpl_valid         in    1         completion request from the command
+o_cpl_ready         out   1         processor
+i_cpl_tag           in    TAG_W
+i_cpl_gen           in    4
+i_cpl_sqid          in    QID_W
+i_cpl_cid           in    16
+i_cpl_epoch         in    4
+i_cpl_status        in    16        status field of the completion entry
+o_cqe_valid         out   1         completion to the CQ post engine
+i_cqe_ready         in    1
+o_cqe_cqid          out   QID_W     CQ bound to the SQ
+o_cqe_sqid          out   QID_W
+o_cqe_cid           out   16
+o_cqe_status        out   16
+=================== ===== ========= ==========================================
+
+The CQ post engine writes every completion it takes as its own AXI write burst
+with AWID equal to the CQID. The block counts, per CQ, the completions taken
+on ``o_cqe`` minus the B responses seen on the CQ post tap with that ID.
+
+Quiesce, reset and taps
+~~~~~~~~~~~~~~~~~~~~~~~
+
+All ports below are arrays over the engines, index ``e``.
+
+=================== ===== ========= ==========================================
+port                dir   bits      meaning
+=================== ===== ========= ==========================================
+o_qsc_req           out   1         quiesce request level
+i_qsc_ack           in    1         quiesce acknowledge level
+o_erst_req          out   1         engine reset request level
+i_erst_done         in    1         engine reset done level
+i_tap_ar*           in              ARVALID, ARREADY, ARID
+i_tap_r*            in              RVALID, RREADY, RID, RLAST, RRESP
+i_tap_aw*           in              AWVALID, AWREADY, AWID
+i_tap_w*            in              WVALID, WREADY, WLAST, WSTRB
+i_tap_b*            in              BVALID, BREADY, BID, BRESP
+i_par_err           in    NUM_PAR   parity flags, one per engine, then the
+                                    command processor, then the PCIe core
+=================== ===== ========= ==========================================
+
+Quiesce is four-phase. On ``o_qsc_req`` the engine starts no new burst,
+finishes every started write burst to WLAST with zero strobes, takes every read
+beat still due, reports every descriptor it holds as flushed, and raises
+``i_qsc_ack``, which it holds while the request is high. An engine is drained
+when it has acknowledged and its tap shows no outstanding burst (AR or AW taken
+and the last R beat or the B response not yet taken) and no open write burst
+(W beats sent without WLAST).
+
+Engine reset is four-phase too. ``o_erst_req`` is raised only on a drained
+engine. The engine returns to its reset state, raises ``i_erst_done`` and
+holds it while the request is high. When the block lowers ``o_erst_req`` and
+``o_qsc_req`` the engine lowers both acknowledges and runs again.
+
+The block assumes that the R beats of different bursts are not interleaved on
+one engine's port.
+
+Commands in flight
+------------------
+
+Records and phases
+~~~~~~~~~~~~~~~~~~
+
+Every accepted insert takes a tag and starts a record holding SQID, CID, epoch,
+generation, phase, the bound data engine, a count of descriptors in flight, an
+error mark, and a stored status or abort cause. The generation of a tag
+advances by one (modulo 16) at every allocation. After ``i_rst_n`` and after a
+table clear every tag has generation 0 and the first allocation of a tag gives
+generation 0. Tags are handed out in the order 0, 1, 2, ... until every tag has
+been used once, and after that in the order they were freed.
+
+========= ================================== ==================================
+phase     meaning                            leaves on
+========= ================================== ==================================
+QUEUED    inserted, no descriptor yet        descriptor (ACTIVE), completion
+                                             request or abort (ended)
+ACTIVE    descriptors forwarded              completion request: ended if the
+                                             count is 0, else RETIRING; abort:
+                                             ended if the count is 0, else
+                                             ABORTING
+ABORTING  abort taken, count above 0         count reaches 0: abort completion
+RETIRING  completion taken, count above 0    count reaches 0: completion; or an
+                                             abort or flushed report: ABORTING
+========= ================================== ==================================
+
+A command ends exactly once: the block emits its completion on ``o_cqe``,
+and for an abort also its release on ``o_rel``, unlinks the tag from its SQ's
+list and frees it, in one operation. In silent mode it frees the tag without
+emitting anything. A tag is never freed with its count above 0.
+
+Requests and their checks
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request is matched against the record of its tag. A tag is live from its
+insert until it ends. The table carries out the request only if every check of
+its row holds, and otherwise drops it, counts it in the named counter and
+changes nothing else.
+
+============ ===================================================== ============
+request      checks                                                counter
+============ ===================================================== ============
+descriptor   tag live, generation, SQID and epoch equal the        DESC
+             record's, epoch equal the SQ's current epoch, phase
+             QUEUED, ACTIVE or RETIRING, tag unbound or bound to
+             this engine, count below 255, not silent
+done report  tag live, generation equal, bound to this engine,     DONE
+             count above 0
+completion   tag live, generation, SQID, CID and epoch equal the   CPL
+request      record's, epoch equal the SQ's current epoch, phase
+             QUEUED or ACTIVE
+abort        tag live, generation equal                            none
+============ ===================================================== ============
+
+In silent mode a descriptor that passes the other checks is still dropped and
+counted in DESC_SILENT. A descriptor for an unbound tag on a second engine is
+counted in DESC and raises PROTO_BIND when the tag is bound to another engine.
+
+What a request does:
+
+* Descriptor: forwarded unchanged (tag, generation, payload) on
+  ``o_edesc`` of the same engine. The count rises by one, the tag is bound to
+  the engine, and QUEUED becomes ACTIVE.
+* Done report: the count falls by one, ``err`` sets the error mark, and the
+  report is forwarded on ``o_done`` of the same engine (not in silent mode). A
+  report with ``flushed = 1`` on a tag that is not ABORTING aborts it with
+  cause ENG_RESET, replacing a stored status. If the count reaches 0, an
+  ABORTING tag ends with its abort completion and a RETIRING tag with its
+  completion.
+* Completion request: with count 0 the tag ends with a normal completion,
+  otherwise it becomes RETIRING and stores the status.
+* Abort (cause C): a QUEUED tag, or an ACTIVE tag with count 0, ends with an
+  abort completion. An ACTIVE or RETIRING tag with count above 0 becomes
+  ABORTING with cause C, and a cancel (tag, generation) goes to its engine. An
+  abort of an ABORTING tag changes nothing.
+
+A normal completion carries the requested status, or ``CAUSE_STATUS[DATA_ERR]``
+if the error mark is set. An abort completion carries ``CAUSE_STATUS[C]`` and
+is followed by a release with cause C. Every completion carries the SQID and
+CID of the record and the CQID bound to the SQ at the time it is emitted.
+
+Abort causes:
+
+===== ============ =========================================================
+code  cause        raised by
+===== ============ =========================================================
+0     SQ_DELETED   delete of the SQ
+1     ABORT_REQ    firmware ABORT command
+2     DATA_ERR     command-level error event
+3     ENG_RESET    flushed done report outside an abort
+4     QUEUE_FAULT  queue-level error event
+===== ============ =========================================================
+
+Order and throughput
+~~~~~~~~~~~~~~~~~~~~
+
+The table has two lanes in a two-stage pipeline. The insert lane takes one
+insert per cycle. The main lane takes one other operation per cycle, chosen
+round robin among the descriptor ports, the done ports, the completion port,
+aborts from event handling and walk steps, with a walk winning at least every
+second cycle while it is contended. Operations on one tag take effect in the
+order the main lane takes them, and each sees the result of the one before,
+also on consecutive cycles. Insert and unlink sustain one each per cycle
+together. A main-lane operation is taken only when every output it may write
+(the engine's descriptor or done buffer, the cancel buffer, the completion and
+release buffers) has room, so an operation never stalls after it is taken. A
+descriptor port whose engine is held for an engine reset is not served.
+
+Completions leave in the order they are emitted. Normal and abort completions
+are merged round robin, so completions of different tags may be reordered
+relative to their requests. Done reports leave each engine's port in order.
+
+Walks
+~~~~~
+
+A walk visits the tags of one SQ's list from its head, one per main-lane
+operation. A delete walk aborts every tag it visits with its cause (tags
+already ABORTING are passed over) and ends at the tail of the list. A find
+walk compares each tag's CID with the one sought, aborts the first live match
+that is not already ABORTING with cause ABORT_REQ and stops (found), or ends at
+the tail (not found). A tag that ends while a walk is about to visit it is
+skipped, and the walk goes on to its successor, so a walk never visits a tag
+twice or a tag of another queue, and never misses a tag that was in the list
+when the walk began and is still in it. Tags inserted behind the walk may or
+may not be visited.
+
+Silent mode
+~~~~~~~~~~~
+
+Silent mode starts with a controller reset, a shutdown that aborts commands, or
+a controller-fatal event, and ends when the table is cleared. In silent mode
+the table emits no completion and no release, flushes its completion and
+release buffers, drops descriptors and does not forward done reports. Done
+reports still lower the counts. A tag whose count is or reaches 0 and that is
+ended by a completion request, an abort or a done report is freed without
+output. Inserts are taken whether or not a tag is free and are refused.
+
+Queues
+------
+
+Contexts and epochs
+~~~~~~~~~~~~~~~~~~~
+
+Each SQ and CQ (QID 0 to NUM_IOQ) has a state (idle, active, draining,
+deleted) and a 4-bit epoch. Each SQ holds its bound CQID. After ``i_rst_n``
+every queue is idle with epoch 0.
+
+* CREATE_CQ makes an idle or deleted CQ active.
+* CREATE_SQ needs an active CQ and an idle or deleted SQ. It binds the SQ to
+  the CQ, makes it active, clears its fence status and sends ENABLE with the
+  SQ's epoch on the queue-control stream.
+* DELETE_SQ makes an active SQ draining and sends FENCE. At the fence
+  acknowledge the SQ's epoch advances by one and the SQ counts as fenced.
+  The SQ becomes deleted when its teardown ends.
+* DELETE_CQ makes an active CQ deleted and advances its epoch.
+* A controller reset advances every SQ and CQ epoch by one and makes every
+  queue idle.
+* CC.EN rising makes SQ 0 and CQ 0 active, binds SQ 0 to CQ 0 and sends
+  ENABLE for QID 0 with its current epoch.
+
+A request that carries an epoch from before the queue's last fence
+acknowledge or controller reset is stale. An epoch wraps after 16 advances, so
+a stale request must be consumed before its queue has been deleted or reset 16
+more times. A generation likewise wraps after 16 allocations of one tag, so a
+stale request for a tag must be consumed before the tag is allocated 16 more
+times.
+
+Firmware commands
+~~~~~~~~~~~~~~~~~
+
+Firmware pushes commands through ``CMD`` and reads their results from
+``DONE``. Each command carries an 8-bit ticket and ends with exactly one done
+entry (ticket, op, result, QID). Commands start in FIFO order. A command leaves
+the command FIFO only when the done FIFO has room for its entry. Creates and
+CQ deletes end within a few cycles. DELETE_SQ, ABORT and queue faults take one
+of four teardown slots and run at the same time as later commands. While all
+four slots are busy, a command that needs one waits at the head of the FIFO,
+and so do the commands behind it.
+
+============ ============================================== ===================
+op           outcome                                        result
+============ ============================================== ===================
+CREATE_CQ    CQ idle or deleted: made active                OK
+             otherwise, or QID 0, or QID above NUM_IOQ      INVALID
+CREATE_SQ    SQ idle or deleted and its CQ active           OK
+             SQ active or draining (also mid-teardown)      REFUSED
+             CQ not active, QID 0, or QID above NUM_IOQ     INVALID
+DELETE_SQ    SQ active: teardown, then deleted              OK
+             SQ deleted or idle                             OK, at once
+             SQ draining (another delete running)           REFUSED
+             QID 0 or above NUM_IOQ                         INVALID
+DELETE_CQ    no bound SQ active or draining and every       OK
+             completion to it written (count 0)
+             a bound SQ active or draining                  REFUSED
+             QID 0 or above NUM_IOQ, or CQ not active       INVALID
+ABORT        live command with that SQID and CID found      OK
+             SQ not active, or no such command              NOT_FOUND
+RESET_ENGINE data engine quiesced, reset and restarted      OK
+             engine number not a data engine                INVALID
+any          controller reset while taken or pending        FLUSHED
+============ ============================================== ===================
+
+A DELETE_CQ that finds its bound SQs idle or deleted waits for the CQ's
+completion count to reach 0 before it reports done. The admin queue is never
+deleted by a firmware command.
+
+Teardown of an SQ
+~~~~~~~~~~~~~~~~~
+
+A delete slot makes the SQ draining, sends the fence and starts a delete walk
+(cause SQ_DELETED) at once, so tags that are QUEUED or at count 0 are freed
+even while the fetch engine waits for a free tag. After the fence acknowledge
+it runs a second delete walk, which takes the commands inserted in the
+meantime. Tags with bursts in flight become ABORTING and get a cancel, and
+each leaves the list when its count reaches 0. The slot then waits for the
+list to be empty and for every completion that entered the completion buffer
+before that to be taken by the CQ post engine, makes the SQ deleted and writes
+the done entry. Firmware must post the host's Delete completion only after it
+has read that entry.
+
+A queue fault (from event handling) runs the same teardown with cause
+QUEUE_FAULT, leaves the SQ deleted and writes an unsolicited done entry with
+op QUEUE_FAULT, ticket 0 and the QID.
+
+An ABORT slot runs a find walk on the SQ's list.
+
+RESET_ENGINE quiesces one data engine while the others run. Its descriptor
+port is not served from the quiesce request until the engine is back. Every
+descriptor it reports flushed aborts its tag with cause ENG_RESET (unless the
+tag is already ABORTING). Once the engine has drained it is reset, both
+requests fall, and the command ends OK when the engine has lowered both
+acknowledges.
+
+Controller
+----------
+
+States
+~~~~~~
+
+=========== ====================================================================
+state       meaning
+=========== ====================================================================
+DISABLED    CC.EN is 0, CSTS.RDY is 0
+READY       CC.EN is 1, CSTS.RDY is 1, commands run
+SHN_WAIT    normal shutdown waiting for the table to empty
+SHN_DONE    shutdown complete, CSTS.SHST = 2
+RESETTING   controller reset sequence running
+FATAL       controller-fatal event seen, CSTS.CFS = 1
+=========== ====================================================================
+
+Enable
+~~~~~~
+
+When a CC write sets EN in DISABLED, the block captures AQA, ASQ and ACQ on
+``o_adm_*``, makes queue 0 active and sends ENABLE for QID 0, lowers
+``o_gfence``, and sets CSTS.RDY within 8 cycles of the write when
+``i_qctl_ready`` is high. A CC write that sets EN while a reset sequence runs
+takes effect when the sequence ends.
+
+Controller reset
+~~~~~~~~~~~~~~~~
+
+CC.EN falling (a CC write with EN 0 while EN was 1), an NSSR write of
+0x4E564D65 and an FLR request all start the same sequence, from any state:
+
+1. ``o_gfence`` rises, silent mode starts, every firmware command taken or
+   pending ends FLUSHED, every teardown slot is ended, and every queue epoch
+   advances with every queue made idle.
+2. Every quiesce request rises at once.
+3. Engine resets follow strictly in the order fetch, read engines, write
+   engines, CQ post, MSI-X. A stage is reset once every engine in it has
+   drained and the previous stage has raised its reset done. The engines of one
+   stage are reset together.
+4. After the MSI-X reset is done, every quiesce and reset request falls and
+   the table is cleared.
+5. CSTS.RDY, CSTS.CFS and CSTS.SHST clear, the state becomes DISABLED and
+   silent mode ends.
+
+For NSSR, CC is cleared to 0 and CSTS.NSSRO is set at step 5. For FLR, CC,
+AQA, ASQ and ACQ are cleared to 0 at step 5 and ``o_flr_ack`` rises. While the
+acknowledge is high the block stays disabled and takes no host register write.
+When ``i_flr_req`` falls, ``o_flr_ack`` falls and host writes are taken again.
+
+A quiesce that has not drained a stage within ``QSC_TIMEOUT`` cycles of the
+stage becoming eligible raises a QSC_TIMEOUT event, which is always
+controller-fatal. The stuck stage is then reset without its quiesce
+acknowledge, but only once its tap shows no outstanding and no open burst,
+so that no AXI transaction is cut. CSTS.RDY stays set until then.
+
+Shutdown
+~~~~~~~~
+
+A CC write with SHN = 01 (normal) in READY sets SHST to 01 and raises
+``o_gfence``. Once ``i_gfence_ack`` is high, the block waits until the table
+is empty and every CQ's completion count is 0, then sets SHST to 10
+(SHN_DONE). If that has not happened within ``SHN_TIMEOUT`` cycles of the
+fence acknowledge, the rest is handled as an abrupt shutdown.
+
+A CC write with SHN = 10 (abrupt) in READY or SHN_WAIT sets SHST to 01,
+raises ``o_gfence``, starts silent mode and raises every quiesce request. Once
+every engine has drained, SHST becomes 10 (SHN_DONE).
+
+Shutdown leaves CSTS.RDY set. A controller-fatal event during a shutdown ends
+it at once with SHST = 10 and CFS = 1. Only a controller reset leaves SHN_DONE.
+
+Controller-fatal events
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A controller-fatal event sets CSTS.CFS and raises ``o_gfence`` within 8 cycles
+of the tap handshake that carried the error (or of the cycle the event's
+source flagged it), starts silent mode and raises every quiesce request. The
+state becomes FATAL, CSTS.RDY stays set and only a controller reset leaves it.
+
+Events and the log
+------------------
+
+Event classes
+~~~~~~~~~~~~~
+
+===== ============= ======================================= ==================
+class name          raised when                             attributed to
+===== ============= ======================================= ==================
+0     SLVERR        last beat of an R burst or a B with     engine and AXI ID
+                    SLVERR (and no DECERR) on a tap
+1     DECERR        the same with DECERR                    engine and AXI ID
+2     PARITY        a parity flag is high (one event per    source
+                    rising edge)
+3     ENG_WDG       an engine with work outstanding shows   engine
+                    no tap handshake for ENG_WDG cycles
+4     Q_WDG         an SQ with live, non-exempt tags has    SQ
+                    had no completion for Q_WDG cycles
+5     PROTO_INSERT  insert refused after a fence            SQ
+                    acknowledge
+6     PROTO_DONE    done report for a tag with bursts on    tag, generation
+                    the engine's tap
+7     PROTO_BIND    descriptor for a tag bound to another   tag, generation
+                    engine
+8     QSC_TIMEOUT   quiesce timeout                         engine
+9     LOST_ACTION   an action found its pending register    none
+                    full
+10    DONE_ERR      done report taken with ``err = 1``      tag, generation
+===== ============= ======================================= ==================
+
+The AXI ID names the tag on a data engine (without a generation), the SQ on
+the fetch engine and the CQ on the CQ post engine. An R burst raises at most one
+event, at its RLAST beat, if any of its beats had an error response.
+
+Severity and actions
+~~~~~~~~~~~~~~~~~~~~
+
+``SEVERITY`` gives each class a severity: log only (0), command (1), queue (2)
+or controller-fatal (3). QSC_TIMEOUT and LOST_ACTION are always fatal. The
+severity is then promoted:
+
+* a command event without a tag and generation becomes a queue event (tap
+  errors on data engines are command events of the done report instead: their
+  tap event is logged only, and the abort comes from DONE_ERR);
+* a queue event without an SQ becomes controller-fatal; this includes events
+  attributed to a CQ, to MSI-X, to a data engine's tag, and to no source;
+* a queue event on QID 0 becomes controller-fatal.
+
+Actions: log only writes the log entry. A command event aborts its tag and
+generation with cause DATA_ERR through the main lane. A queue event sets the
+SQ's pending bit, which a free teardown slot takes (QUEUE_FAULT teardown). A
+controller-fatal event acts as described under `Controller-fatal events`_.
+Actions never wait behind the log and are never dropped. An action that cannot
+be held raises LOST_ACTION.
+
+Watchdogs are off while their timeout register is 0. The queue watchdog
+sweeps the SQs one per cycle. Tags inserted with ``i_ins_aer`` set are not
+counted as live by it.
+
+Log
+~~~
+
+Every event, whatever its severity, is written to a 64-entry log of 64-bit
+entries, one entry per cycle, from small per-source queues. An event that
+finds its queue full is counted in ``LOST_CNT`` and not logged. The log wraps
+and ``LOG_WPTR`` counts the entries written.
+
+======== ====================================================================
+bits     field
+======== ====================================================================
+31:0     timestamp, cycles since ``i_rst_n`` rose (wraps)
+35:32    class
+37:36    severity after promotion
+42:38    source: engine index, NUM_ENG for the command processor,
+         NUM_ENG+1 for the PCIe core, 31 for none
+43       ID kind: 0 tag, 1 QID
+55:44    tag or QID
+63:56    0
+======== ====================================================================
+
+Registers
+---------
+
+APB addresses are byte offsets. Every register is 32 bits. Unlisted addresses
+return PSLVERR and read 0. Reserved bits read 0.
+
+====== ================ ==== =========== =====================================
+offset name             type reset       fields
+====== ================ ==== =========== =====================================
+0x000  ID               RO   0x53514552  block identifier
+0x004  CFG              RO   sizes       NUM_TAGS [15:0], NUM_IOQ [23:16],
+                                         NUM_DMA [31:24]
+0x008  STATUS           RO   0           CSTS.RDY [0], CSTS.CFS [1],
+                                         CSTS.SHST [3:2], CSTS.NSSRO [4],
+                                         controller state [11:8], fatal [12]
+0x010  CMD_ARG0         RW   0           SQID [7:0], CQID [15:8],
+                                         engine [19:16]
+0x014  CMD_ARG1         RW   0           CID [15:0]
+0x018  CMD              WO   0           op [3:0], ticket [15:8]; a write
+                                         pushes op, ticket, CMD_ARG0 and
+                                         CMD_ARG1 into the command FIFO
+0x01C  FIFO_STATUS      RO   0           command FIFO count [3:0], done FIFO
+                                         count [11:8]
+0x020  DONE             RO   0           a read pops the done FIFO: valid
+                                         [31], ticket [7:0], op [11:8],
+                                         result [14:12], QID [23:16]; a read
+                                         of an empty FIFO returns 0
+0x030  IRQ_STATUS       W1C  0           DONE [0], EVENT [1], FATAL [2],
+                                         LOST [3]
+0x034  IRQ_ENABLE       RW   0           same bits
+0x040  CAUSE_STATUS0-7  RW   0           16-bit status [15:0] for abort cause
+       (0x040 to 0x05C)                  0 to 7, one register each
+0x060  SEVERITY         RW   0x001F02F5  class k at [2k+1:2k]; classes 8
+                                         and 9 read 3 and ignore writes
+0x080  SHN_TIMEOUT      RW   0x00010000  cycles
+0x084  QSC_TIMEOUT      RW   0x00004000  cycles
+0x088  ENG_WDG          RW   0           cycles, 0 off
+0x08C  Q_WDG            RW   0           cycles, 0 off
+0x100  DROP_CNT0-7      RO   0           stale and refused requests per kind
+       (0x100 to 0x11C)
+0x120  ABORT_CNT        RO   0           abort completions emitted
+0x124  EVENT_CNT        RO   0           events raised
+0x128  LOST_CNT         RO   0           log entries lost
+0x140  LOG_WPTR         RO   0           entries written [6:0], modulo 128;
+                                         the next entry goes to index [5:0]
+0x400  LOG              RO   0           entry i low word at 0x400 + 8i,
+       (0x400 to 0x5FC)                  high word at 0x404 + 8i
+====== ================ ==== =========== =====================================
+
+The default severities are SLVERR, DECERR and DONE_ERR command, PARITY and
+ENG_WDG fatal, Q_WDG queue, the protocol classes log only. Counters wrap.
+IRQ_STATUS.DONE is set when a done entry is written, EVENT when an event is
+logged, FATAL when a controller-fatal event is raised and LOST when a log
+entry is lost. A write to CMD with the command FIFO full returns PSLVERR and
+pushes nothing. Command arguments wider than the parameters are truncated to
+QID_W and the engine number; a QID above NUM_IOQ is INVALID.
+
+Drop counter kinds:
+
+===== ============ =============================================================
+index kind         counted
+===== ============ =============================================================
+0     INS_REFUSED  refused inserts
+1     DESC         dropped descriptors
+2     DONE         dropped done reports
+3     CPL          dropped completion requests
+4     DESC_SILENT  descriptors dropped in silent mode
+5     FENCE_ACK    fence acknowledges with no fence outstanding
+===== ============ =============================================================
+
+Where requests meet
+-------------------
+
+========================================== ===================================
+collision                                  outcome
+========================================== ===================================
+insert and unlink on one queue in one      both take effect, the list stays
+cycle, also of the current tail            consistent, no stall
+two operations on one tag on consecutive   the second sees the first's result
+cycles
+completion request and abort of one tag    the first through the main lane
+                                           decides, exactly one completion
+done report with ``err`` and a completion  the completion carries
+request                                    CAUSE_STATUS[DATA_ERR]
+descriptor for an ABORTING or freed tag,   dropped and counted
+or with an old generation
+insert on a draining SQ before its fence   accepted, then aborted by the walk
+acknowledge
+insert after the fence acknowledge         refused, counted, PROTO_INSERT
+request with an old epoch                  dropped and counted, no change
+unlink of the tag a walk visits next       the walk moves to its successor
+flushed report on a RETIRING tag           ABORTING with ENG_RESET, abort
+                                           completion at count 0
+two firmware commands on one queue         FIFO order, outcomes as in the
+                                           firmware command table
+delete while the table is full and the     the first walk frees QUEUED and
+fetch engine waits for a tag               count-0 tags, so the insert and the
+                                           fence acknowledge can complete
+controller reset during a delete, abort,   the reset takes over, pending
+engine reset or shutdown                   commands end FLUSHED
+controller reset while the fetch engine    inserts are taken and refused in
+waits for a tag                            silent mode
+fatal event during a normal shutdown       the shutdown ends at once, CFS set
+CC.EN set while a reset sequence runs      acted on when the sequence ends
+two host events (CC.EN, NSSR, FLR) during  one sequence runs; NSSRO and the
+one reset sequence                         FLR acknowledge follow the events
+                                           seen
+a cancel for a tag that has been freed     the engine ignores it (generation)
+and reused
+AXI error on a burst of a tag that is      the tag is aborted only through its
+RETIRING and freed before the event acts   done report, never from the tap
+========================================== ===================================
+
+Target conditions
+-----------------
+
+The cycle targets of the requirements are measured with a host memory model
+that carries 0.92 of a 256-bit beat per cycle in each direction (PCIe Gen5 x4
+at 533 MHz, shared by the engines of that direction), 400 cycles of read
+latency, 16-beat (512-byte) bursts, and a CQ post engine that takes one
+completion per cycle.
+
+Internal interfaces
+-------------------
+
+The units connect inside ``sqs_eru`` as follows. Every pulse is one cycle.
+Every vector indexed by QID has NUM_IOQ+1 entries.
+
+============================ ================================================
+unit boundary                signals
+============================ ================================================
+sqs_qctx to all              ``sq_state``, ``sq_epoch``, ``sq_cqid``,
+                             ``sq_fenced``, ``cq_state`` (flops), ``cq_busy``
+                             (completion count above 0) and ``cq_any_busy``
+sqs_tdn to sqs_qctx          pulses ``cre_sq``, ``cre_cq``, ``del_sq_start``,
+                             ``del_sq_end``, ``del_cq`` with QIDs, only when
+                             ``qctl_space`` is high and the state allows them
+sqs_rst to sqs_qctx          ``q_clear`` (controller reset), ``adm_load``
+                             (CC.EN rising)
+sqs_tdn to sqs_tag           ``walk_start[s]`` pulse with SQID, find flag,
+                             CID and cause; ``walk_done[s]`` pulse with
+                             ``walk_found[s]``; one walk per slot at a time
+sqs_tag to sqs_tdn, sqs_evt  ``q_live`` (list not empty), ``q_wdg_live``,
+                             ``q_cpl`` pulse with SQID on every completion
+                             emitted, ``table_empty``, ``cqe_count``
+                             (completion buffer occupancy)
+sqs_evt to sqs_tag           abort stream (tag, generation, cause)
+sqs_dmq to sqs_tag           ``de_hold`` per data engine
+sqs_rst to sqs_tag           ``silent`` level, ``tbl_clear`` pulse answered
+                             by ``clear_done`` within 8 cycles,
+                             ``gfence_acked`` level
+sqs_rst to sqs_dmq           ``quiesce_all`` level, ``reset_seq`` pulse
+                             answered by ``reset_seq_done``; ``all_drained``
+sqs_tdn to sqs_dmq           engine reset stream (data engine index),
+                             answered by ``eng_rst_done``
+sqs_evt to sqs_rst           ``fatal`` level, cleared by ``q_clear``
+sqs_evt to sqs_tdn           ``qfault_pend`` per QID, ``qfault_take`` pulse
+sqs_csr to sqs_tdn           command stream and done stream, ``fwdone_free``
+sqs_csr to others            cause-to-status table, severities, timeouts
+============================ ================================================

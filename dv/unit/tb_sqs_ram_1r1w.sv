@@ -1,0 +1,108 @@
+`ifndef TB_DEPTH
+`define TB_DEPTH 64
+`endif
+`ifndef TB_WIDTH
+`define TB_WIDTH 8
+`endif
+
+module tb_sqs_ram_1r1w;
+
+  localparam int DEPTH = `TB_DEPTH;
+  localparam int WIDTH = `TB_WIDTH;
+  localparam int ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int CYCLES = 20000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic rd_en = 1'b0;
+  logic [ADDR_WIDTH-1:0] rd_addr = '0;
+  logic [WIDTH-1:0] rd_data;
+  logic wr_en = 1'b0;
+  logic [ADDR_WIDTH-1:0] wr_addr = '0;
+  logic [WIDTH-1:0] wr_data = '0;
+
+  logic [WIDTH-1:0] model[DEPTH];
+  bit written[DEPTH];
+  bit expect_valid = 1'b0;
+  logic [WIDTH-1:0] expect_data;
+  int unsigned seed;
+  int errors = 0;
+  int checked = 0;
+  int collisions = 0;
+
+  sqs_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) dut (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_rd_en  (rd_en),
+      .i_rd_addr(rd_addr),
+      .o_rd_data(rd_data),
+      .i_wr_en  (wr_en),
+      .i_wr_addr(wr_addr),
+      .i_wr_data(wr_data)
+  );
+
+  always #5 clk = ~clk;
+
+  function automatic logic [ADDR_WIDTH-1:0] pick_addr();
+    // half the accesses go to a few words so that reads meet recent writes
+    if ($urandom_range(0, 1) == 1) begin
+      return ADDR_WIDTH'($urandom_range(0, (DEPTH < 8 ? DEPTH : 8) - 1) * (DEPTH / 8 + 1) % DEPTH);
+    end
+    return ADDR_WIDTH'($urandom_range(0, DEPTH - 1));
+  endfunction
+
+  // compare and update the model
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (expect_valid) begin
+        checked++;
+        if (rd_data !== expect_data) begin
+          errors++;
+          $error("read %h, expected %h at %0t", rd_data, expect_data, $time);
+        end
+      end
+      expect_valid <= rd_en && written[rd_addr];
+      expect_data  <= model[rd_addr];
+      if (rd_en && wr_en && rd_addr == wr_addr) begin
+        collisions++;
+      end
+      if (wr_en) begin
+        model[wr_addr]   = wr_data;
+        written[wr_addr] = 1'b1;
+      end
+    end
+  end
+
+  // stimulus
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(posedge clk);
+      rd_en   <= $urandom_range(0, 99) < 70;
+      wr_en   <= $urandom_range(0, 99) < 70;
+      rd_addr <= pick_addr();
+      wr_addr <= pick_addr();
+      wr_data <= WIDTH'({$urandom, $urandom, $urandom});
+      if ($urandom_range(0, 9) == 0) begin
+        rd_addr <= wr_addr;
+        wr_addr <= wr_addr;
+      end
+    end
+    $display("reads checked %0d, same-address collisions %0d", checked, collisions);
+    if (errors == 0 && checked > CYCLES / 4 && collisions > 100) begin
+      $display("PASS");
+    end else begin
+      $fatal(1, "FAIL: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+// warnings beyond the defaults, all of them errors
+-Wextra
+-Werror

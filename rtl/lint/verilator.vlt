@@ -1,0 +1,3 @@
+`verilator_config
+
+// waivers, each with its reason on the line above

@@ -1,0 +1,1 @@
+model/fakeregfile_128x64.sv
