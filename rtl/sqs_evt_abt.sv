@@ -1,0 +1,127 @@
+module sqs_evt_abt
+  import sqs_pkg::*;
+#(
+    parameter int NUM_IN = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+
+    // abort requests, one per source and cycle
+    input  logic [NUM_IN-1:0]            i_valid,
+    input  logic [NUM_IN-1:0][TAG_W-1:0] i_tag,
+    input  logic [NUM_IN-1:0][GEN_W-1:0] i_gen,
+    output logic                         o_lost,
+
+    // abort stream
+    output logic             o_abt_valid,
+    input  logic             i_abt_ready,
+    output logic [TAG_W-1:0] o_abt_tag,
+    output logic [GEN_W-1:0] o_abt_gen
+);
+
+  localparam int INDEX_W = (NUM_IN > 1) ? $clog2(NUM_IN) : 1;
+
+  logic [ NUM_IN-1:0]            pend_valid_r;
+  logic [ NUM_IN-1:0]            pend_valid_nxt;
+  logic [ NUM_IN-1:0][TAG_W-1:0] pend_tag_r;
+  logic [ NUM_IN-1:0][GEN_W-1:0] pend_gen_r;
+  logic [ NUM_IN-1:0]            pend_write;
+  logic [ NUM_IN-1:0]            lost;
+  logic [ NUM_IN-1:0]            grant;
+  logic [INDEX_W-1:0]            unused_grant_idx;
+  logic [  TAG_W-1:0]            granted_tag;
+  logic [  GEN_W-1:0]            granted_gen;
+  logic                          grant_any;
+  logic                          load;
+  logic                          out_valid_r;
+  logic [  TAG_W-1:0]            out_tag_r;
+  logic [  GEN_W-1:0]            out_gen_r;
+
+  // output register
+  assign load = !out_valid_r || i_abt_ready;
+
+  sqs_rr_arb #(
+      .N(NUM_IN)
+  ) u_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (pend_valid_r),
+      .i_advance  (load),
+      .o_grant    (grant),
+      .o_grant_idx(unused_grant_idx),
+      .o_any      (grant_any)
+  );
+
+  // pending registers
+  // a request for the tag and generation already held merges with it. Any
+  // other request that finds the register still full is a lost action.
+  always_comb begin
+    for (int index = 0; index < NUM_IN; index++) begin
+      logic held;
+      logic same;
+      held = pend_valid_r[index] && !(grant[index] && load);
+      same = pend_valid_r[index] && pend_tag_r[index] == i_tag[index]
+          && pend_gen_r[index] == i_gen[index];
+      lost[index] = i_valid[index] && held && !same;
+      pend_write[index] = i_valid[index] && !held && !same;
+      pend_valid_nxt[index] = !i_clear && (held || pend_write[index]);
+    end
+  end
+
+  always_comb begin
+    granted_tag = '0;
+    granted_gen = '0;
+    for (int index = 0; index < NUM_IN; index++) begin
+      granted_tag |= {TAG_W{grant[index]}} & pend_tag_r[index];
+      granted_gen |= {GEN_W{grant[index]}} & pend_gen_r[index];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= '0;
+      out_valid_r  <= 1'b0;
+    end else begin
+      pend_valid_r <= pend_valid_nxt;
+      if (load) begin
+        out_valid_r <= grant_any && !i_clear;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int index = 0; index < NUM_IN; index++) begin
+      if (pend_write[index]) begin
+        pend_tag_r[index] <= i_tag[index];
+        pend_gen_r[index] <= i_gen[index];
+      end
+    end
+    if (load && grant_any) begin
+      out_tag_r <= granted_tag;
+      out_gen_r <= granted_gen;
+    end
+  end
+
+  assign o_lost      = |lost;
+  assign o_abt_valid = out_valid_r;
+  assign o_abt_tag   = out_tag_r;
+  assign o_abt_gen   = out_gen_r;
+
+`ifndef SYNTHESIS
+  logic out_stall;
+  assign out_stall = o_abt_valid && !i_abt_ready;
+
+  a_abt_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_stall |=> o_abt_valid);
+  a_abt_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_stall |=> $stable(
+      {o_abt_tag, o_abt_gen}
+  ));
+  a_abt_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_abt_valid);
+  a_lost_needs_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lost |-> |i_valid);
+`endif
+
+endmodule
