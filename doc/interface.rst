@@ -64,8 +64,9 @@ Streams
 
 Every stream is valid/ready. A transfer takes place in a cycle where both are
 high. Valid never waits for ready, and once raised, valid and the payload hold
-until the transfer, with one exception: the completion and release outputs are
-flushed at the start of silent mode (see `Silent mode`_) and their valid may
+until the transfer, with two exceptions: the completion and release outputs are
+flushed at the start of silent mode (see `Silent mode`_), and the
+queue-control output at the start of a controller reset, and their valid may
 fall without a transfer there. Ready may depend on valid. Pulse outputs without
 ready (the insert response) are valid for one cycle and cannot be refused.
 
@@ -192,7 +193,8 @@ It may still insert commands fetched before the acknowledge. A fence
 acknowledge for a QID that has no fence outstanding is dropped and counted in
 ``DROP_CNT[FENCE_ACK]``.
 
-The global fence is a four-phase pair. ``o_gfence`` rises to stop all fetching.
+The global fence is a four-phase pair. ``o_gfence`` rises to stop all fetching, and it is high whenever
+the controller is disabled, from ``i_rst_n`` on.
 The fetch engine raises ``i_gfence_ack`` once nothing is in progress and every
 fetched command has been inserted or refused, and holds it while ``o_gfence``
 is high. ``o_gfence`` falls when the controller is next enabled, and
@@ -422,9 +424,10 @@ Order and throughput
 
 The table has two lanes in a two-stage pipeline. The insert lane takes one
 insert per cycle. The main lane takes one other operation per cycle, chosen
-round robin among the descriptor ports, the done ports, the completion port,
-aborts from event handling and walk steps, with a walk winning at least every
-second cycle while it is contended. Operations on one tag take effect in the
+round robin among the descriptor ports, the done ports, the completion port
+and walk steps, with a walk winning at least every second cycle while it is
+contended. An abort from event handling wins over every other source, so that
+aborts raised by done reports can never pile up behind them. Operations on one tag take effect in the
 order the main lane takes them, and each sees the result of the one before,
 also on consecutive cycles. Insert and unlink sustain one each per cycle
 together. A main-lane operation is taken only when every output it may write
@@ -563,16 +566,17 @@ Controller
 States
 ~~~~~~
 
-=========== ====================================================================
-state       meaning
-=========== ====================================================================
-DISABLED    CC.EN is 0, CSTS.RDY is 0
-READY       CC.EN is 1, CSTS.RDY is 1, commands run
-SHN_WAIT    normal shutdown waiting for the table to empty
-SHN_DONE    shutdown complete, CSTS.SHST = 2
-RESETTING   controller reset sequence running
-FATAL       controller-fatal event seen, CSTS.CFS = 1
-=========== ====================================================================
+==== =========== ===========================================================
+code state       meaning
+==== =========== ===========================================================
+0    DISABLED    CC.EN is 0, CSTS.RDY is 0
+1    ENABLING    CC.EN has risen, the admin queue is being loaded
+2    READY       CC.EN is 1, CSTS.RDY is 1, commands run
+3    SHN_WAIT    shutdown in progress, CSTS.SHST = 1
+4    SHN_DONE    shutdown complete, CSTS.SHST = 2
+5    RESETTING   controller reset sequence running
+6    FATAL       controller-fatal event seen, CSTS.CFS = 1
+==== =========== ===========================================================
 
 Enable
 ~~~~~~
@@ -602,7 +606,9 @@ CC.EN falling (a CC write with EN 0 while EN was 1), an NSSR write of
 5. CSTS.RDY, CSTS.CFS and CSTS.SHST clear, the state becomes DISABLED and
    silent mode ends.
 
-For NSSR, CC is cleared to 0 and CSTS.NSSRO is set at step 5. For FLR, CC,
+For NSSR, CC is cleared to 0 when the write is taken and CSTS.NSSRO is set at
+step 5, so a CC write that sets EN during the sequence enables the controller
+after it. For FLR, CC,
 AQA, ASQ and ACQ are cleared to 0 at step 5 and ``o_flr_ack`` rises. While the
 acknowledge is high the block stays disabled and takes no host register write.
 When ``i_flr_req`` falls, ``o_flr_ack`` falls and host writes are taken again.
@@ -618,8 +624,8 @@ Shutdown
 
 A CC write with SHN = 01 (normal) in READY sets SHST to 01 and raises
 ``o_gfence``. Once ``i_gfence_ack`` is high, the block waits until the table
-is empty and every CQ's completion count is 0, then sets SHST to 10
-(SHN_DONE). If that has not happened within ``SHN_TIMEOUT`` cycles of the
+is empty, no completion waits on ``o_cqe`` and every CQ's completion count is
+0, all for 4 cycles in a row, then sets SHST to 10 (SHN_DONE). If that has not happened within ``SHN_TIMEOUT`` cycles of the
 fence acknowledge, the rest is handled as an abrupt shutdown.
 
 A CC write with SHN = 10 (abrupt) in READY or SHN_WAIT sets SHST to 01,
@@ -628,6 +634,7 @@ every engine has drained, SHST becomes 10 (SHN_DONE).
 
 Shutdown leaves CSTS.RDY set. A controller-fatal event during a shutdown ends
 it at once with SHST = 10 and CFS = 1. Only a controller reset leaves SHN_DONE.
+SHN = 11 is ignored.
 
 Controller-fatal events
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -636,6 +643,10 @@ A controller-fatal event sets CSTS.CFS and raises ``o_gfence`` within 8 cycles
 of the tap handshake that carried the error (or of the cycle the event's
 source flagged it), starts silent mode and raises every quiesce request. The
 state becomes FATAL, CSTS.RDY stays set and only a controller reset leaves it.
+A controller-fatal event raised while a reset sequence runs (a quiesce
+timeout, for example) is logged and sets IRQ_STATUS.FATAL, but the sequence
+goes on and clears CSTS.CFS at its end. A fatal event in DISABLED or
+SHN_DONE also moves the state to FATAL.
 
 Events and the log
 ------------------
@@ -668,7 +679,8 @@ class name          raised when                             attributed to
 ===== ============= ======================================= ==================
 
 The AXI ID names the tag on a data engine (without a generation), the SQ on
-the fetch engine and the CQ on the CQ post engine. An R burst raises at most one
+the fetch engine and the CQ on the CQ post engine. A fetch tap event with an
+SQID above NUM_IOQ has no SQ. An R burst raises at most one
 event, at its RLAST beat, if any of its beats had an error response.
 
 Severity and actions
@@ -700,7 +712,7 @@ Log
 ~~~
 
 Every event, whatever its severity, is written to a 64-entry log of 64-bit
-entries, one entry per cycle, from small per-source queues. An event that
+entries, one entry per cycle, from small per-source queues (two entries each). An event that
 finds its queue full is counted in ``LOST_CNT`` and not logged. The log wraps
 and ``LOG_WPTR`` counts the entries written.
 
@@ -717,11 +729,26 @@ bits     field
 63:56    0
 ======== ====================================================================
 
+The timestamp is the value of a counter that is 0 in the first cycle after
+``i_rst_n`` rises, taken in the cycle the event's source flagged it (the tap
+handshake, the first cycle of a parity flag, the last cycle of a watchdog
+period). Events without a tag or QID (parity, ENG_WDG, QSC_TIMEOUT,
+LOST_ACTION, MSI-X taps) log ID kind 0 and ID 0. The source of PROTO_INSERT is
+0 (fetch), of Q_WDG and LOST_ACTION 31, and of DONE_ERR, PROTO_DONE and
+PROTO_BIND the data engine's engine index. A tap event on a data engine that
+the severity table classes as command is logged with severity 0, because its
+action comes from the DONE_ERR event of the done report.
+
+The queue watchdog sweeps one SQ per cycle, so it fires between Q_WDG and
+``Q_WDG + 2*(NUM_IOQ+1) + 4`` cycles after an SQ's last completion.
+
 Registers
 ---------
 
 APB addresses are byte offsets. Every register is 32 bits. Unlisted addresses
-return PSLVERR and read 0. Reserved bits read 0.
+return PSLVERR and read 0. Reserved bits read 0. Writes to read-only registers
+are ignored without an error, and CMD reads 0. Each IRQ_STATUS bit is set in
+the cycle after its cause, and a cause in the same cycle as a clear wins.
 
 ====== ================ ==== =========== =====================================
 offset name             type reset       fields
@@ -771,8 +798,9 @@ ENG_WDG fatal, Q_WDG queue, the protocol classes log only. Counters wrap.
 IRQ_STATUS.DONE is set when a done entry is written, EVENT when an event is
 logged, FATAL when a controller-fatal event is raised and LOST when a log
 entry is lost. A write to CMD with the command FIFO full returns PSLVERR and
-pushes nothing. Command arguments wider than the parameters are truncated to
-QID_W and the engine number; a QID above NUM_IOQ is INVALID.
+pushes nothing. The SQID and CQID arguments are 8 bits wide whatever NUM_IOQ
+is, and a QID above NUM_IOQ makes a create or delete INVALID and an ABORT
+NOT_FOUND.
 
 Drop counter kinds:
 
