@@ -65,9 +65,10 @@ Streams
 Every stream is valid/ready. A transfer takes place in a cycle where both are
 high. Valid never waits for ready, and once raised, valid and the payload hold
 until the transfer, with two exceptions: the completion and release outputs are
-flushed at the start of silent mode (see `Silent mode`_), and the
-queue-control output at the start of a controller reset, and their valid may
-fall without a transfer there. Ready may depend on valid. Pulse outputs without
+flushed at the start of silent mode (see `Silent mode`_), the forwarded
+descriptor, done report and cancel outputs at a table clear, and the
+queue-control output at the start of a controller reset. Their valid may fall
+without a transfer there. Ready may depend on valid. Pulse outputs without
 ready (the insert response) are valid for one cycle and cannot be refused.
 
 Top-level ports
@@ -392,7 +393,8 @@ What a request does:
 * Done report: the count falls by one, ``err`` sets the error mark, and the
   report is forwarded on ``o_done`` of the same engine (not in silent mode). A
   report with ``flushed = 1`` on a tag that is not ABORTING aborts it with
-  cause ENG_RESET, replacing a stored status. If the count reaches 0, an
+  cause ENG_RESET, replacing a stored status, and sends no cancel (the engine
+  that flushed is already emptying its queue). If the count reaches 0, an
   ABORTING tag ends with its abort completion and a RETIRING tag with its
   completion.
 * Completion request: with count 0 the tag ends with a normal completion,
@@ -405,7 +407,9 @@ What a request does:
 A normal completion carries the requested status, or ``CAUSE_STATUS[DATA_ERR]``
 if the error mark is set. An abort completion carries ``CAUSE_STATUS[C]`` and
 is followed by a release with cause C. Every completion carries the SQID and
-CID of the record and the CQID bound to the SQ at the time it is emitted.
+CID of the record and the CQID bound to the SQ when the completion enters the
+output register (a cause-to-status table write does not change a completion
+already there).
 
 Abort causes:
 
@@ -462,7 +466,9 @@ the table emits no completion and no release, flushes its completion and
 release buffers, drops descriptors and does not forward done reports. Done
 reports still lower the counts. A tag whose count is or reaches 0 and that is
 ended by a completion request, an abort or a done report is freed without
-output. Inserts are taken whether or not a tag is free and are refused.
+output. An abort of a tag with bursts in flight makes it ABORTING but sends no
+cancel, because every engine is being quiesced and flushes its descriptors
+anyway. Inserts are taken whether or not a tag is free and are refused.
 
 Queues
 ------
@@ -602,7 +608,10 @@ CC.EN falling (a CC write with EN 0 while EN was 1), an NSSR write of
    drained and the previous stage has raised its reset done. The engines of one
    stage are reset together.
 4. After the MSI-X reset is done, every quiesce and reset request falls and
-   the table is cleared.
+   the table is cleared. The clear frees every tag, restarts the generations
+   at 0 and empties the forwarded descriptor, done report and cancel outputs,
+   so nothing from before the reset can match a new command. A main-lane
+   request taken in the cycle of the clear is dropped as one for a free tag.
 5. CSTS.RDY, CSTS.CFS and CSTS.SHST clear, the state becomes DISABLED and
    silent mode ends.
 
