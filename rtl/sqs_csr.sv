@@ -18,14 +18,14 @@ module sqs_csr
     output logic        o_fw_irq,
 
     // firmware commands
-    output logic                  o_cmd_valid,
-    input  logic                  i_cmd_ready,
-    output fw_op_e                o_cmd_op,
-    output logic   [TICKET_W-1:0] o_cmd_ticket,
-    output logic   [   QID_W-1:0] o_cmd_sqid,
-    output logic   [   QID_W-1:0] o_cmd_cqid,
-    output logic   [   CID_W-1:0] o_cmd_cid,
-    output logic   [         3:0] o_cmd_eng,
+    output logic                   o_cmd_valid,
+    input  logic                   i_cmd_ready,
+    output fw_op_e                 o_cmd_op,
+    output logic   [ TICKET_W-1:0] o_cmd_ticket,
+    output logic   [QID_ARG_W-1:0] o_cmd_sqid,
+    output logic   [QID_ARG_W-1:0] o_cmd_cqid,
+    output logic   [    CID_W-1:0] o_cmd_cid,
+    output logic   [          3:0] o_cmd_eng,
 
     // done entries
     input  logic                      i_fwdone_valid,
@@ -115,12 +115,12 @@ module sqs_csr
   end
 
   typedef struct packed {
-    fw_op_e              op;
-    logic [TICKET_W-1:0] ticket;
-    logic [QID_W-1:0]    sqid;
-    logic [QID_W-1:0]    cqid;
-    logic [CID_W-1:0]    cid;
-    logic [3:0]          eng;
+    fw_op_e               op;
+    logic [TICKET_W-1:0]  ticket;
+    logic [QID_ARG_W-1:0] sqid;
+    logic [QID_ARG_W-1:0] cqid;
+    logic [CID_W-1:0]     cid;
+    logic [3:0]           eng;
   } cmd_t;
 
   typedef struct packed {
@@ -327,8 +327,8 @@ module sqs_csr
   always_comb begin
     cmd_push_data.op     = fw_op_e'(i_apb_pwdata[3:0]);
     cmd_push_data.ticket = i_apb_pwdata[15:8];
-    cmd_push_data.sqid   = arg_sqid_r[QID_W-1:0];
-    cmd_push_data.cqid   = arg_cqid_r[QID_W-1:0];
+    cmd_push_data.sqid   = arg_sqid_r;
+    cmd_push_data.cqid   = arg_cqid_r;
     cmd_push_data.cid    = arg_cid_r;
     cmd_push_data.eng    = arg_eng_r;
   end

@@ -259,8 +259,8 @@ module sqs_eru
   logic                                      cmd_ready;
   fw_op_e                                    cmd_op;
   logic        [ TICKET_W-1:0]               cmd_ticket;
-  logic        [    QID_W-1:0]               cmd_sqid;
-  logic        [    QID_W-1:0]               cmd_cqid;
+  logic        [QID_ARG_W-1:0]               cmd_sqid;
+  logic        [QID_ARG_W-1:0]               cmd_cqid;
   logic        [    CID_W-1:0]               cmd_cid;
   logic        [          3:0]               cmd_eng;
   logic                                      fwdone_valid;
@@ -613,7 +613,7 @@ module sqs_eru
       .i_severity             (severity),
       .i_eng_wdg_timeout      (eng_wdg_timeout),
       .i_q_wdg_timeout        (q_wdg_timeout),
-      .i_ctrl_clear           (q_clear),
+      .i_ctrl_clear           (q_clear | tbl_clear),
       .o_fatal                (fatal),
       .o_abt_valid            (abt_valid),
       .i_abt_ready            (abt_ready),
