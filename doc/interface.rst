@@ -248,7 +248,10 @@ sends exactly one done report for every descriptor it was given, after the last
 of its bursts has ended (WLAST sent and B received, or every R beat taken), or
 with ``flushed = 1`` if it did not carry the descriptor out in full. A
 descriptor that quiesce or a cancel cut short is reported flushed, including
-the one in progress when the quiesce came. ``err`` is set when any burst of the
+the one in progress when the quiesce came. An engine carries out the
+descriptors of one tag one at a time: it starts the first burst of a
+descriptor only after the last burst of the previous descriptor of that tag
+has ended, so a done report never finds bursts of its tag on the tap. ``err`` is set when any burst of the
 descriptor ended with SLVERR or DECERR.
 
 On a cancel the engine flushes every queued descriptor of that tag and
@@ -531,7 +534,7 @@ DELETE_CQ    no bound SQ active or draining and every       OK
 ABORT        live command with that SQID and CID found      OK
              SQ not active, or no such command              NOT_FOUND
 RESET_ENGINE data engine quiesced, reset and restarted      OK
-             engine number not a data engine                INVALID
+             engine argument 2*NUM_DMA or above             INVALID
 any          controller reset while taken or pending        FLUSHED
 ============ ============================================== ===================
 
@@ -769,7 +772,7 @@ offset name             type reset       fields
                                          CSTS.SHST [3:2], CSTS.NSSRO [4],
                                          controller state [11:8], fatal [12]
 0x010  CMD_ARG0         RW   0           SQID [7:0], CQID [15:8],
-                                         engine [19:16]
+                                         data engine index d [19:16]
 0x014  CMD_ARG1         RW   0           CID [15:0]
 0x018  CMD              WO   0           op [3:0], ticket [15:8]; a write
                                          pushes op, ticket, CMD_ARG0 and
