@@ -15,10 +15,11 @@ There is one clock, ``i_clk`` (533 MHz, 1.875 ns). Every port, APB4 included,
 is synchronous to it except ``i_flr_req``, which passes through a two-stage
 synchronizer.
 
-``i_rst_n`` is synchronous and active low and resets the whole block. While it
-is low, and in the first cycle after it rises, every valid and every ready
-output is low, so no port accepts a transfer while the logic behind it is in
-reset. From the second cycle after ``i_rst_n`` rises every port works: the
+``i_rst_n`` is synchronous and active low and resets the whole block. Every
+valid and every ready output is low after each clock edge that samples
+``i_rst_n`` low and after the first edge that samples it high, so no port
+accepts a transfer while the logic behind it is in reset. From the second edge
+that samples ``i_rst_n`` high every port works: the
 APB port answers, host register writes are taken and the controller is in the
 disabled state with ``CC = 0``, every queue idle with epoch 0, every tag free,
 every register at its reset value and the event log empty. Nothing relies on
@@ -183,8 +184,8 @@ refused when any of these holds:
 * the SQ's fence has been acknowledged since it was last enabled;
 * the global fence is raised and acknowledged.
 
-An insert refused for either of the last two reasons also raises the event
-PROTO_INSERT.
+An insert refused while either of the last two reasons holds also raises the
+event PROTO_INSERT, whatever other reasons hold too.
 
 A queue-control ENABLE tells the fetch engine to start fetching the SQ with the
 given epoch. A FENCE tells it to stop fetching the SQ. The fetch engine
@@ -542,6 +543,15 @@ A DELETE_CQ that finds its bound SQs idle or deleted waits for the CQ's
 completion count to reach 0 before it reports done. The admin queue is never
 deleted by a firmware command.
 
+Where several outcomes apply, the checks are made in this order: a QID out of
+range (or 0) gives INVALID, then a queue in the wrong state gives REFUSED,
+then a CQ that is not active gives INVALID. The op codes NOP, QUEUE_FAULT and
+8 to 15 pushed by firmware end INVALID. The QID of a done entry is the CQID for
+CREATE_CQ and DELETE_CQ, the SQID for CREATE_SQ, DELETE_SQ and ABORT, and 0
+otherwise. A done entry already offered to the done FIFO when a controller
+reset starts keeps its result. A RESET_ENGINE taken during a fatal state or a
+shutdown waits until a controller reset flushes it.
+
 Teardown of an SQ
 ~~~~~~~~~~~~~~~~~
 
@@ -558,7 +568,9 @@ has read that entry.
 
 A queue fault (from event handling) runs the same teardown with cause
 QUEUE_FAULT, leaves the SQ deleted and writes an unsolicited done entry with
-op QUEUE_FAULT, ticket 0 and the QID.
+op QUEUE_FAULT, ticket 0, result OK and the QID, or result FLUSHED if a
+controller reset cut the teardown short. A queue fault on an SQ that is not
+active is dropped without a done entry.
 
 An ABORT slot runs a find walk on the SQ's list.
 
@@ -713,8 +725,14 @@ Actions: log only writes the log entry. A command event aborts its tag and
 generation with cause DATA_ERR through the main lane. A queue event sets the
 SQ's pending bit, which a free teardown slot takes (QUEUE_FAULT teardown). A
 controller-fatal event acts as described under `Controller-fatal events`_.
-Actions never wait behind the log and are never dropped. An action that cannot
-be held raises LOST_ACTION.
+Actions never wait behind the log and are never dropped. Each source of
+command events (every data engine's done reports, the descriptor check and
+the done-busy check) holds one pending abort, and the table takes pending
+aborts ahead of all other work. A command event that finds its source's
+pending abort still waiting, for another tag, raises LOST_ACTION. A repeat for
+the same tag and generation merges. DONE_ERR is raised for every done report
+taken with ``err = 1``, also one that the table drops, because the abort it
+makes is itself checked against the record.
 
 Watchdogs are off while their timeout register is 0. The queue watchdog
 sweeps the SQs one per cycle. Tags inserted with ``i_ins_aer`` set are not
