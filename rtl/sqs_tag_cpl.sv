@@ -241,7 +241,7 @@ module sqs_tag_cpl
 
 `ifndef SYNTHESIS
   logic cqe_stall;
-  assign cqe_stall = o_cqe_valid && !i_cqe_ready && !i_silent;
+  assign cqe_stall = i_rst_n && o_cqe_valid && !i_cqe_ready && !i_silent;
 
   a_norm_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_norm_valid |-> norm_push_ready);
@@ -252,9 +252,9 @@ module sqs_tag_cpl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_silent |-> !i_norm_valid && !i_abort_valid);
   a_cqe_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cqe_stall ##1 !i_silent |-> o_cqe_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cqe_stall ##1 (i_rst_n && !i_silent) |-> o_cqe_valid);
   a_cqe_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cqe_stall ##1 !i_silent |-> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cqe_stall ##1 (i_rst_n && !i_silent) |-> $stable(
       {o_cqe_cqid, o_cqe_sqid, o_cqe_cid, o_cqe_status}
   ));
   a_silent_quiet :

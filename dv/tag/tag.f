@@ -1,0 +1,4 @@
++incdir+.
+tag_if.sv
+tag_tb_pkg.sv
+tb_sqs_tag.sv

@@ -1,0 +1,3 @@
+sqs_pkg.sv
+-F sqs_common.f
+-F sqs_tag.f
