@@ -735,7 +735,9 @@ taken with ``err = 1``, also one that the table drops, because the abort it
 makes is itself checked against the record.
 
 Watchdogs are off while their timeout register is 0. The queue watchdog
-sweeps the SQs one per cycle. Tags inserted with ``i_ins_aer`` set are not
+sweeps the SQs one per cycle. Its count for an SQ runs only while the SQ has
+live tags that are not exempt, and restarts at every completion of the SQ and
+whenever it has none. Tags inserted with ``i_ins_aer`` set are not
 counted as live by it.
 
 Log
@@ -765,7 +767,7 @@ handshake, the first cycle of a parity flag, the last cycle of a watchdog
 period). Events without a tag or QID (parity, ENG_WDG, QSC_TIMEOUT,
 LOST_ACTION, MSI-X taps) log ID kind 0 and ID 0. The source of PROTO_INSERT is
 0 (fetch), of Q_WDG and LOST_ACTION 31, and of DONE_ERR, PROTO_DONE and
-PROTO_BIND the data engine's engine index. A tap event on a data engine that
+PROTO_BIND the engine index of the data engine whose port carried the request. A tap event on a data engine that
 the severity table classes as command is logged with severity 0, because its
 action comes from the DONE_ERR event of the done report.
 
@@ -807,7 +809,9 @@ offset name             type reset       fields
 0x040  CAUSE_STATUS0-7  RW   0           16-bit status [15:0] for abort cause
        (0x040 to 0x05C)                  0 to 7, one register each
 0x060  SEVERITY         RW   0x001F02F5  class k at [2k+1:2k]; classes 8
-                                         and 9 read 3 and ignore writes
+                                         and 9 read 3 and ignore writes;
+                                         classes 11 to 15 are stored and
+                                         have no effect
 0x080  SHN_TIMEOUT      RW   0x00010000  cycles
 0x084  QSC_TIMEOUT      RW   0x00004000  cycles
 0x088  ENG_WDG          RW   0           cycles, 0 off
