@@ -251,8 +251,8 @@ with ``flushed = 1`` if it did not carry the descriptor out in full. A
 descriptor that quiesce or a cancel cut short is reported flushed, including
 the one in progress when the quiesce came. An engine carries out the
 descriptors of one tag one at a time: it starts the first burst of a
-descriptor only after the last burst of the previous descriptor of that tag
-has ended, so a done report never finds bursts of its tag on the tap. ``err`` is set when any burst of the
+descriptor only after the done report of the previous descriptor of that tag
+has been taken, so a done report never finds bursts of its tag on the tap. ``err`` is set when any burst of the
 descriptor ended with SLVERR or DECERR.
 
 On a cancel the engine flushes every queued descriptor of that tag and
@@ -638,7 +638,8 @@ acknowledge is high the block stays disabled and takes no host register write.
 When ``i_flr_req`` falls, ``o_flr_ack`` falls and host writes are taken again.
 
 A quiesce that has not drained a stage within ``QSC_TIMEOUT`` cycles of the
-stage becoming eligible raises a QSC_TIMEOUT event, which is always
+stage becoming eligible raises one QSC_TIMEOUT event for the stage, naming
+its lowest-numbered engine that has not drained. The event is always
 controller-fatal. The stuck stage is then reset without its quiesce
 acknowledge, but only once its tap shows no outstanding and no open burst,
 so that no AXI transaction is cut. CSTS.RDY stays set until then.
