@@ -9,8 +9,9 @@ SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
 ELAB_CMD = gatesyn lint --rules chip --no-latches \
 	$(addprefix --blackbox ,$(MACROS)) $(addprefix --ours ,$(MODEL_FILES))
 
-# synthesis, driven by the SYNTH_* variables that the Makefile exports
-SYNTH_CMD = gatesyn tools/synth.tcl
+# synthesis, driven by the SYNTH_* variables that the Makefile exports; the
+# run record turns a constraint that fails to apply into a failed run
+SYNTH_CMD = gatesyn --run-record $(BUILD)/synth/synth.run.json tools/synth.tcl
 SYNTH_REPORT = python3 tools/synth_report.py
 
 TOOL_VERSIONS = for tool in $(FLOW_TOOLS); do $$tool --version | grep -v '^generated-by'; done

@@ -23,9 +23,25 @@ def field(text, pattern, source):
     return match.group(1)
 
 
+def number(text, source):
+    try:
+        return float(text)
+    except ValueError:
+        raise Missing(f"{source}: {text!r} is not a number") from None
+
+
 def unit_of(endpoint):
     cell = endpoint.split("/", 1)[0]
     return cell.split(".", 1)[0] if "." in cell else "(top)"
+
+
+def estimate_slack(note):
+    # FLOW-040 says "met with N ps to spare" or "missed by N ps"
+    match = re.search(r"the clock of ([\d.]+) ps is (met with|missed by) ([\d.]+) ps", note)
+    if not match:
+        raise Missing(f"synth.log: FLOW-040 gives no slack: {note!r}")
+    period, verdict, amount = float(match.group(1)), match.group(2), float(match.group(3))
+    return period, amount if verdict == "met with" else -amount
 
 
 def main():
@@ -38,14 +54,23 @@ def main():
         results = read(folder, "results.rpt")
         cells = int(field(results, r"^cells\s+(\d+)", "results.rpt"))
         registers = int(field(results, r"^registers\s+(\d+)", "results.rpt"))
-        area = float(field(results, r"^area\s+([\d.]+)", "results.rpt"))
-        slack = field(results, r"^worst slack\s+(\S+)", "results.rpt")
-        tns = field(results, r"^total negative slack\s+(\S+)", "results.rpt")
+        area = number(field(results, r"^area\s+(\S+)", "results.rpt"), "results.rpt")
+        slack = number(field(results, r"^worst slack\s+(\S+)", "results.rpt"), "results.rpt")
+        tns = number(field(results, r"^total negative slack\s+(\S+)", "results.rpt"), "results.rpt")
 
         log = read(folder, "synth.log")
-        estimate = field(log, r"\[FLOW-040\] (.*)$", "synth.log")
+        note = field(log, r"\[FLOW-040\] (.*)$", "synth.log")
+        period, layout_slack = estimate_slack(note)
+        latest = re.search(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[,;]", log)
+        if not latest:
+            raise Missing("synth.log: no FLOW-046 line names the latest path")
+        relaxed = "[FLOW-042]" in log
 
+        # a macro that is not instanced has no row, but the table itself must be there
         usage = read(folder, "cells.rpt")
+        usage_cells = int(field(usage, r"^\s*(\d+)\s+[\d.]+\s+cells\s*$", "cells.rpt"))
+        if usage_cells != cells:
+            raise Missing(f"cells.rpt counts {usage_cells} cells, results.rpt {cells}")
         macro_rows = []
         for macro in macros:
             match = re.search(rf"^\s*(\d+)\s+([\d.]+)\s+{re.escape(macro)}\s*$", usage, re.MULTILINE)
@@ -65,19 +90,23 @@ def main():
         print(f"synthesis report: {error}", file=sys.stderr)
         return 1
 
-    lines.append(f"estimate after layout repair: {estimate}")
-    lines.append(f"worst setup slack of the netlist as written: {slack} ps (total negative {tns} ps)")
+    verdict = "met" if layout_slack >= 0 and not relaxed else "MISSED"
+    lines.append(f"clock {period:.0f} ps {verdict}: worst setup slack {layout_slack:.0f} ps after layout repair (estimate)")
+    if relaxed:
+        lines.append("the clock was out of reach and synthesis aimed at a longer period (FLOW-042)")
+    lines.append(f"latest path (estimate): {latest.group(1)} -> {latest.group(2)}")
     lines.append(f"cells: {cells}, registers: {registers}, area: {area:.1f} um2")
     for macro, count, macro_area in macro_rows:
         lines.append(f"macro {macro}: {count}, area {macro_area:.1f} um2")
-    lines.append("worst path by unit, netlist as written (wide fan-outs unbuffered until layout):")
+    lines.append(f"netlist as written, ideal clock, trees unbuffered: worst {slack:.1f} ps, total negative {tns:.1f} ps")
+    lines.append("worst path by unit, netlist as written:")
     for unit, (value, endpoint, start) in sorted(worst.items(), key=lambda item: item[1][0]):
         lines.append(f"  {unit:<16} {value:>10.1f} ps  {start} -> {endpoint}")
     text = "\n".join(lines) + "\n"
     with open(os.path.join(folder, "summary.txt"), "w", encoding="utf-8") as handle:
         handle.write(text)
     print(text, end="")
-    return 0
+    return 0 if verdict == "met" else 2
 
 
 if __name__ == "__main__":
