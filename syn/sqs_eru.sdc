@@ -7,17 +7,20 @@ set output_delay_min 30
 
 create_clock -name i_clk -period $clock_period [get_ports i_clk]
 
-# port budgets for neighbors that launch and capture on i_clk
-set clock_port [get_ports i_clk]
-set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clock_port]
-set_input_delay -clock i_clk -max $input_delay_max $data_inputs
-set_input_delay -clock i_clk -min $input_delay_min $data_inputs
-set_output_delay -clock i_clk -max $output_delay_max [all_outputs]
-set_output_delay -clock i_clk -min $output_delay_min [all_outputs]
+# The neighbors' registers sit on the same clock tree as the block's, so the
+# ports are timed against a virtual copy of i_clk that layout must give the
+# insertion delay of the tree. Left at zero latency, every input needs hold
+# buffers for the whole tree and every output loses as much setup time.
+create_clock -name io_clk -period $clock_period
 
-# The FLR request comes from the PCIe core's own clock domain and is taken
-# only through the synchronizer wrapper, so no path from it is timed.
-set flr_port [get_ports -quiet i_flr_req]
-if {[llength $flr_port] > 0} {
-  set_false_path -from $flr_port
-}
+# port budgets of the neighbors
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports i_clk]]
+set_input_delay -clock io_clk -max $input_delay_max $data_inputs
+set_input_delay -clock io_clk -min $input_delay_min $data_inputs
+set_output_delay -clock io_clk -max $output_delay_max [all_outputs]
+set_output_delay -clock io_clk -min $output_delay_min [all_outputs]
+
+# The FLR request comes from the clock domain of the PCIe core and enters only
+# through the synchronizer wrapper, so no path from it is timed. The acknowledge
+# leaves straight from a register and keeps its output delay.
+set_false_path -from [get_ports i_flr_req]
