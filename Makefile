@@ -121,3 +121,17 @@ versions:
 
 clean:
 	rm -rf $(BUILD)
+
+# cycle targets of the requirements; each test prints its FIGURE line
+.PHONY: targets mutants
+
+targets:
+	@mkdir -p $(BUILD)/targets
+	@SIM_RUN='$(SIM_RUN)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' python3 dv/run_tests.py \
+	  --list dv/targets.list --out $(BUILD)/targets --seed $(SEED) --jobs $(JOBS) \
+	  --sizes $(NUM_TAGS) $(NUM_IOQ) $(NUM_DMA) $(addprefix --test ,$(TEST)); status=$$?; \
+	  grep -h "^FIGURE" $(BUILD)/targets/*/sim.log; exit $$status
+
+# deliberate one-line faults of dv/mutants/mutants.tsv, each run on a copy of the tree
+mutants:
+	@python3 dv/mutants/mutate.py run $(MUTANT) --seed $(SEED)

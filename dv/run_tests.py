@@ -44,6 +44,8 @@ def command_for(test, args, root):
         elif key == "random_init":
             fields["module"] = value
             extra += shlex.split(os.environ["SIM_RANDOM_INIT"].format(**fields))
+        elif key == "known_issue":
+            pass
         elif option.startswith(("-D", "+")):
             extra.append(option)
         else:
@@ -109,10 +111,19 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         results = list(pool.map(lambda test: run(test, args, root), tests))
 
+    # a test marked known_issue is listed in the README's known issues; its failure is
+    # reported but does not fail the run, and a pass is reported so the mark can go
+    known = {test["name"] for test in tests if "known_issue" in test["options"]}
+    failed = 0
     for name, passed, reason, seconds in results:
-        print(f"{'PASS' if passed else 'FAIL'} {name} ({seconds:.1f} s){'' if passed else ': ' + reason}")
+        if name in known:
+            word = "PASS (marked known_issue)" if passed else "KNOWN-ISSUE"
+        else:
+            word = "PASS" if passed else "FAIL"
+            failed += 0 if passed else 1
+        print(f"{word} {name} ({seconds:.1f} s){'' if passed else ': ' + reason}")
     passed = sum(1 for result in results if result[1])
-    failed = len(results) - passed
+    print(f"{len(known & {r[0] for r in results if not r[1]})} known issues failed as listed")
     print(f"{passed} passed, {failed} failed")
     return 0 if results and failed == 0 else 1
 

@@ -131,6 +131,7 @@ module sqs_csr
   } done_t;
 
   // apb
+  logic                                   awake_r;
   logic                                   ready_r;
   logic  [             9:0]               word_r;
   logic  [            11:0]               offset;
@@ -183,13 +184,16 @@ module sqs_csr
 
   // access phase
   // the address is taken in the setup phase, which every APB access has, so
-  // the decode and the log read start from flops.
+  // the decode and the log read start from flops. pready stays low for one
+  // more cycle after reset, as every ready of the block does.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      awake_r <= 1'b0;
       ready_r <= 1'b0;
       word_r  <= '0;
     end else begin
-      ready_r <= 1'b1;
+      awake_r <= 1'b1;
+      ready_r <= awake_r;
       if (i_apb_psel && !i_apb_penable) begin
         word_r <= i_apb_paddr[11:2];
       end
@@ -442,7 +446,7 @@ module sqs_csr
 
 `ifndef SYNTHESIS
   a_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_apb_pready);
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_apb_pready ##1 !o_apb_pready);
   a_addr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_apb_psel && i_apb_penable |-> i_apb_paddr[11:2] == word_r);

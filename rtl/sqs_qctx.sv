@@ -83,6 +83,7 @@ module sqs_qctx
   qstate_e [       NUM_Q-1:0]                  cq_state_nxt;
 
   // fence acknowledge
+  logic                                        awake_r;
   logic                                        fack_ready_r;
   logic                                        fack_take;
   logic    [       NUM_Q-1:0]                  fack_hit;
@@ -187,6 +188,7 @@ module sqs_qctx
       sq_cqid_r    <= '0;
       sq_fenced_r  <= '0;
       cq_state_r   <= {NUM_Q{Q_IDLE}};
+      awake_r      <= 1'b0;
       fack_ready_r <= 1'b0;
       drop_fack_r  <= 1'b0;
     end else begin
@@ -195,7 +197,8 @@ module sqs_qctx
       sq_cqid_r    <= sq_cqid_nxt;
       sq_fenced_r  <= sq_fenced_nxt;
       cq_state_r   <= cq_state_nxt;
-      fack_ready_r <= 1'b1;
+      awake_r      <= 1'b1;
+      fack_ready_r <= awake_r;
       drop_fack_r  <= drop_fack_nxt;
     end
   end
@@ -457,6 +460,8 @@ module sqs_qctx
   // reset
   a_quiet_after_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_qctl_valid && !o_fack_ready && !o_qctl_space);
+  a_fack_late_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |=> !o_fack_ready);
 
   // completion counts
   a_cpl_count_no_wrap :

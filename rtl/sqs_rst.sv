@@ -76,6 +76,7 @@ module sqs_rst
   } step_e;
 
   // host writes
+  logic                           awake_r;
   logic                           hreg_ready_r;
   logic                           hreg_take;
   logic                           write_cc;
@@ -457,12 +458,14 @@ module sqs_rst
       nssro_r      <= 1'b0;
       flr_active_r <= 1'b0;
       flr_ack_r    <= 1'b0;
+      awake_r      <= 1'b0;
       hreg_ready_r <= 1'b0;
     end else begin
       nssro_r      <= nssro_nxt;
       flr_active_r <= flr_active_nxt;
       flr_ack_r    <= flr_ack_nxt;
-      hreg_ready_r <= !flr_active_nxt;
+      awake_r      <= 1'b1;
+      hreg_ready_r <= awake_r && !flr_active_nxt;
     end
   end
 
@@ -561,6 +564,8 @@ module sqs_rst
   // reset
   a_quiet_after_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_hreg_ready && !o_flr_ack && !o_csts_rdy);
+  a_hreg_late_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |=> !o_hreg_ready);
 
   // fatal reaches csts.cfs and the fence in one cycle
   a_fatal_fast :

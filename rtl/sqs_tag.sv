@@ -161,9 +161,8 @@ module sqs_tag
 
   localparam int STATIC_W = $bits(rec_static_t);
   localparam int DYN_W = $bits(rec_dyn_t);
-  localparam int NUM_REST = 2 * NUM_DE + 2;
+  localparam int NUM_REST = 2 * NUM_DE + 1;
   localparam int REST_CPL = 2 * NUM_DE;
-  localparam int REST_ABT = 2 * NUM_DE + 1;
   localparam int EDESC_DEPTH = 2;
   localparam int DONE_DEPTH = 2;
   localparam int CANCEL_DEPTH = 3;
@@ -173,6 +172,7 @@ module sqs_tag
   localparam int CAUSE_W = $bits(cause_e);
   localparam logic [BURST_CNT_W-1:0] COUNT_MAX = '1;
 
+  logic                                                           awake_r;
   logic                                                           alive_r;
 
   // insert lane
@@ -230,6 +230,7 @@ module sqs_tag
   logic        [          SLOT_W-1:0]                             walk_grant_idx;
   logic                                                           walk_any;
   logic                                                           walk_turn_r;
+  logic                                                           pick_abort;
   logic                                                           pick_walk;
   logic                                                           pick_rest;
   logic                                                           abort_ok;
@@ -337,9 +338,11 @@ module sqs_tag
   // no port takes a transfer in reset or in the cycle after it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      awake_r <= 1'b0;
       alive_r <= 1'b0;
     end else begin
-      alive_r <= 1'b1;
+      awake_r <= 1'b1;
+      alive_r <= awake_r;
     end
   end
 
@@ -464,8 +467,9 @@ module sqs_tag
 
   // requests
   // An operation taken in the cycle of a table clear is carried out on the
-  // cleared table, which keeps the clear off the read address path.
-  assign abort_ok = cancel_room_r && (i_silent || abort_room);
+  // cleared table, which keeps the clear off the read address path. A silent
+  // abort pushes neither a completion nor a cancel and needs no room.
+  assign abort_ok = i_silent || (cancel_room_r && abort_room);
 
   always_comb begin
     for (int d = 0; d < NUM_DE; d++) begin
@@ -474,7 +478,6 @@ module sqs_tag
           && (i_silent || (done_room_r[d] && norm_room && abort_room));
     end
     rest_req[REST_CPL] = alive_r && i_cpl_valid && (i_silent || norm_room);
-    rest_req[REST_ABT] = alive_r && i_abt_valid && abort_ok;
     for (int slot = 0; slot < NUM_WALK; slot++) begin
       walk_req[slot] = alive_r && walk_active[slot] && abort_ok;
     end
@@ -504,14 +507,18 @@ module sqs_tag
       .o_any      (walk_any)
   );
 
-  // walks and the rest take turns while both wait
-  assign pick_walk = walk_any && (!rest_any || walk_turn_r);
-  assign pick_rest = rest_any && !pick_walk;
+  // lane choice
+  // An abort wins whenever it can go, and walks take turns with the other
+  // sources. Every abort follows a done report or a lane event, which bounds
+  // how long aborts can hold a walk off.
+  assign pick_abort = alive_r && i_abt_valid && abort_ok;
+  assign pick_walk  = !pick_abort && walk_any && (!rest_any || walk_turn_r);
+  assign pick_rest  = !pick_abort && rest_any && !pick_walk;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       walk_turn_r <= 1'b0;
-    end else if (walk_any && rest_any) begin
+    end else if (!pick_abort && walk_any && rest_any) begin
       walk_turn_r <= !pick_walk;
     end
   end
@@ -519,7 +526,7 @@ module sqs_tag
   assign o_desc_ready  = pick_rest ? rest_grant[NUM_DE-1:0] : '0;
   assign o_edone_ready = pick_rest ? rest_grant[2*NUM_DE-1:NUM_DE] : '0;
   assign o_cpl_ready   = pick_rest && rest_grant[REST_CPL];
-  assign o_abt_ready   = pick_rest && rest_grant[REST_ABT];
+  assign o_abt_ready   = pick_abort;
 
   // stage 1 operation and read address
   always_comb begin
@@ -546,6 +553,10 @@ module sqs_tag
         s1_find |= walk_grant[slot] && walk_find[slot];
         s1_keep |= walk_grant[slot] && walk_keep[slot];
       end
+    end else if (pick_abort) begin
+      s1_rest_tag = i_abt_tag;
+      s1_gen      = i_abt_gen;
+      s1_cause    = i_abt_cause;
     end else begin
       for (int d = 0; d < NUM_DE; d++) begin
         s1_rest_tag |= {TAG_W{rest_grant[d]}} & i_desc_tag[d];
@@ -559,14 +570,11 @@ module sqs_tag
         s1_err |= rest_grant[NUM_DE+d] && i_edone_err[d];
       end
       s1_rest_tag |= {TAG_W{rest_grant[REST_CPL]}} & i_cpl_tag;
-      s1_rest_tag |= {TAG_W{rest_grant[REST_ABT]}} & i_abt_tag;
       s1_gen |= {GEN_W{rest_grant[REST_CPL]}} & i_cpl_gen;
-      s1_gen |= {GEN_W{rest_grant[REST_ABT]}} & i_abt_gen;
       s1_sqid |= {QID_W{rest_grant[REST_CPL]}} & i_cpl_sqid;
       s1_epoch |= {EPOCH_W{rest_grant[REST_CPL]}} & i_cpl_epoch;
       s1_cid |= {CID_W{rest_grant[REST_CPL]}} & i_cpl_cid;
       s1_status |= {STATUS_W{rest_grant[REST_CPL]}} & i_cpl_status;
-      s1_cause |= {CAUSE_W{rest_grant[REST_ABT]}} & i_abt_cause;
     end
   end
 
@@ -574,20 +582,20 @@ module sqs_tag
   assign s1_slot = walk_grant_idx;
   assign s1_de = (32'(rest_grant_idx) < NUM_DE) ? DE_W'(rest_grant_idx)
       : DE_W'(32'(rest_grant_idx) - NUM_DE);
-  assign s1_valid = pick_walk || pick_rest;
+  assign s1_valid = pick_abort || pick_walk || pick_rest;
   assign s1_tag = pick_walk ? s1_walk_tag : s1_rest_tag;
 
   always_comb begin
     if (pick_walk) begin
       s1_kind = LANE_WALK;
+    end else if (pick_abort) begin
+      s1_kind = LANE_ABORT;
     end else if (|rest_grant[NUM_DE-1:0]) begin
       s1_kind = LANE_DESC;
     end else if (|rest_grant[2*NUM_DE-1:NUM_DE]) begin
       s1_kind = LANE_DONE;
-    end else if (rest_grant[REST_CPL]) begin
-      s1_kind = LANE_CPL;
     end else begin
-      s1_kind = LANE_ABORT;
+      s1_kind = LANE_CPL;
     end
   end
 
@@ -785,7 +793,7 @@ module sqs_tag
         dyn_wr         = 1'b1;
         dyn_new.phase  = PH_ABORTING;
         dyn_new.status = STATUS_W'(abort_cause);
-        cancel         = 1'b1;
+        cancel         = !i_silent;
       end
     end
 
@@ -872,8 +880,12 @@ module sqs_tag
   );
 
   // Engine-side buffers are emptied by a table clear, because generations
-  // restart at 0 and a stale entry could match a new command.
+  // restart at 0 and a stale entry could match a new command. Their valid is
+  // also dropped in the cycle of the clear, so no entry leaves in it.
   for (genvar d = 0; d < NUM_DE; d++) begin : g_de
+    logic                edesc_valid;
+    logic                done_valid;
+    logic                cancel_valid;
     logic [ EDESC_W-1:0] edesc_data;
     logic [  DONE_W-1:0] done_data;
     logic [CANCEL_W-1:0] cancel_data;
@@ -888,7 +900,7 @@ module sqs_tag
         .i_push_valid(edesc_push[d]),
         .o_push_ready(edesc_push_ready[d]),
         .i_push_data ({s2_tag_r, s2_gen_r, s2_payload_r}),
-        .o_pop_valid (o_edesc_valid[d]),
+        .o_pop_valid (edesc_valid),
         .i_pop_ready (i_edesc_ready[d]),
         .o_pop_data  (edesc_data),
         .o_count     (edesc_count[d])
@@ -904,7 +916,7 @@ module sqs_tag
         .i_push_valid(done_push[d]),
         .o_push_ready(done_push_ready[d]),
         .i_push_data ({s2_tag_r, s2_gen_r, s2_flushed_r, s2_err_r}),
-        .o_pop_valid (o_done_valid[d]),
+        .o_pop_valid (done_valid),
         .i_pop_ready (i_done_ready[d]),
         .o_pop_data  (done_data),
         .o_count     (done_count[d])
@@ -920,12 +932,15 @@ module sqs_tag
         .i_push_valid(cancel_push[d]),
         .o_push_ready(cancel_push_ready[d]),
         .i_push_data ({s2_tag_r, rec_s.gen}),
-        .o_pop_valid (o_cancel_valid[d]),
+        .o_pop_valid (cancel_valid),
         .i_pop_ready (i_cancel_ready[d]),
         .o_pop_data  (cancel_data),
         .o_count     (cancel_count[d])
     );
 
+    assign o_edesc_valid[d] = edesc_valid && !i_clear;
+    assign o_done_valid[d] = done_valid && !i_clear;
+    assign o_cancel_valid[d] = cancel_valid && !i_clear;
     assign {o_edesc_tag[d], o_edesc_gen[d], o_edesc_payload[d]} = edesc_data;
     assign {o_done_tag[d], o_done_gen[d], o_done_flushed[d], o_done_err[d]} = done_data;
     assign {o_cancel_tag[d], o_cancel_gen[d]} = cancel_data;
@@ -1049,7 +1064,20 @@ module sqs_tag
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (cancel_push & ~cancel_push_ready) == '0);
   a_one_lane_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pick_walk && pick_rest));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {pick_abort, pick_walk, pick_rest}
+  ));
+  a_abort_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alive_r && i_abt_valid && abort_ok |-> o_abt_ready);
+  a_walk_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      walk_any && rest_any && pick_rest ##1 walk_any && rest_any && !pick_abort |-> pick_walk);
+  a_clear_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_clear |-> o_edesc_valid == '0 && o_done_valid == '0 && o_cancel_valid == '0);
+  a_silent_no_cancel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_silent |-> cancel_push == '0);
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_ins_ready && o_desc_ready == '0
       && o_edone_ready == '0 && !o_cpl_ready && !o_abt_ready);

@@ -113,6 +113,9 @@ module sqs_tdn
   logic        [             3:0]               promised_nxt;
   logic                                         credit_ok_r;
   logic                                         cmd_take;
+  logic                                         cmd_sq_in_range;
+  logic                                         cmd_sq_active;
+  logic                                         cmd_needs_slot;
   logic                                         fwdone_take;
 
   // queue pulses
@@ -179,6 +182,7 @@ module sqs_tdn
   pulse_e                                       head_pulse;
   logic                                         head_start;
   logic                                         head_turn;
+  logic                                         head_claims_slot;
   logic                                         sq_in_range_r;
   logic                                         sq_ok_r;
   logic                                         cq_ok_r;
@@ -202,10 +206,20 @@ module sqs_tdn
   logic                                         qf_take_r;
   logic        [       QID_W-1:0]               qf_take_qid_r;
 
+  // command intake
+  // A delete or abort of an active SQ stays in the command FIFO while every
+  // slot is busy, so the FIFO level seen by firmware counts it. Other commands
+  // go on, once the queue state has settled from the last pulse.
+  assign cmd_sq_in_range = qid_in_range(i_cmd_sqid);
+  assign cmd_sq_active = cmd_sq_in_range && sq_state_all[i_cmd_sqid[QID_W-1:0]] == Q_ACTIVE;
+  assign cmd_needs_slot = cmd_sq_active
+      && ((i_cmd_op == OP_DELETE_SQ && i_cmd_sqid != '0) || i_cmd_op == OP_ABORT);
+  assign o_cmd_ready = (head_state_r == H_EMPTY) && credit_ok_r && !qf_turn
+      && (i_flush || slot_any_free || (decide_ok && !cmd_needs_slot));
+  assign cmd_take = i_cmd_valid && o_cmd_ready;
+
   // done credits
   assign fwdone_take = o_fwdone_valid && i_fwdone_ready;
-  assign o_cmd_ready = (head_state_r == H_EMPTY) && credit_ok_r && !qf_turn;
-  assign cmd_take = i_cmd_valid && o_cmd_ready;
   assign promised_nxt = promised_r + 4'(cmd_take) + 4'(qf_start) - 4'(fwdone_take);
 
   // decision rights
@@ -458,6 +472,11 @@ module sqs_tdn
     qf_state_r <= sq_state_all[qf_qid];
   end
 
+  // A delete or abort taken with a slot free keeps that slot until it has
+  // decided, so a queue fault cannot leave it waiting outside the FIFO.
+  assign head_claims_slot = (head_state_r == H_LOOKUP || head_state_r == H_DECIDE)
+      && (head_op_r == OP_DELETE_SQ || head_op_r == OP_ABORT);
+
   // take the picked queue: tear it down if active, otherwise drop the fault
   always_comb begin
     qf_done  = 1'b0;
@@ -469,7 +488,7 @@ module sqs_tdn
       end else if (qf_qid == '0 || qf_state_r != Q_ACTIVE) begin
         qf_done = 1'b1;
         qf_take = 1'b1;
-      end else if (slot_any_free && credit_ok_r && pulse_free) begin
+      end else if (slot_any_free && credit_ok_r && pulse_free && !head_claims_slot) begin
         qf_done  = 1'b1;
         qf_take  = 1'b1;
         qf_start = 1'b1;
@@ -691,6 +710,14 @@ module sqs_tdn
   assert property (@(posedge i_clk) disable iff (!i_rst_n) promised_r <= 4'd8);
   a_one_reservation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cmd_take && qf_start));
+  a_slot_cmd_waits_in_fifo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_take && !i_flush && cmd_needs_slot |-> slot_any_free);
+  a_head_finds_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_state_r == H_DECIDE && decide_ok && sq_now_r == Q_ACTIVE
+      && ((head_op_r == OP_DELETE_SQ && sq_ok_r) || (head_op_r == OP_ABORT && sq_in_range_r))
+      |-> slot_any_free);
   a_eng_rst_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       eng_rst_stall |=> o_eng_rst_valid || i_flush);

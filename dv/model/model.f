@@ -1,0 +1,2 @@
+sqs_ref_pkg.sv
+sqs_scoreboard.sv

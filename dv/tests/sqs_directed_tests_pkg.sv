@@ -1,0 +1,29 @@
+package sqs_directed_tests_pkg;
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  import sqs_pkg::*;
+  import sqs_tb_pkg::*;
+  import sqs_tests_pkg::*;
+
+  `include "sqs_test_probe.svh"
+  `include "sqs_test_teardown.svh"
+  `include "sqs_test_targets.svh"
+  `include "sqs_test_events.svh"
+  `include "sqs_test_registers.svh"
+
+  function automatic sqs_test create_directed_test(string name);
+    sqs_test test = create_teardown_test(name);
+    if (test == null) begin
+      test = create_targets_test(name);
+    end
+    if (test == null) begin
+      test = create_events_test(name);
+    end
+    if (test == null) begin
+      test = create_registers_test(name);
+    end
+    return test;
+  endfunction
+
+endpackage

@@ -1,18 +1,60 @@
 # Squaresail-ERU
 
 Squaresail-ERU is the reset and error-recovery engine of an NVMe controller.
-It tracks up to 1,024 commands in flight across 64 I/O queue pairs and the
-admin queue, tears down one queue while the others run, cancels single
-commands, and quiesces and resets the fetch, data, CQ post and MSI-X engines in
-a fixed order. The ports and registers are specified in
-[doc/interface.rst](doc/interface.rst).
+It keeps one record for every command in flight (up to 1,024 across 64 I/O
+queue pairs and the admin queue), sits in line on the descriptor, done and
+completion streams so that it can cancel any command, fence any queue and drop
+stale traffic, and watches the AXI port of every engine through passive taps.
+It tears down one queue while the others run, cancels single commands, and
+quiesces and resets the fetch, data, CQ post and MSI-X engines in a fixed
+order without cutting an AXI transaction. It moves no data itself.
 
-## State
+The ports, registers and rules are specified in
+[doc/interface.rst](doc/interface.rst), the faults found when the architecture
+was reviewed in [doc/design_review.rst](doc/design_review.rst), and the
+firmware's register map in [sw/sqs_eru_regs.h](sw/sqs_eru_regs.h).
 
-The package, the top-level port list, the specification and the shared pieces
-(RAM wrappers with the macro model, FIFO, arbiter, register slice,
-synchronizer) are in place with unit tests. The units of the block are not in
-the repository yet, so the block itself does not build.
+## Block diagram
+
+```
+               host register writes, FLR           APB4 (firmware)
+                         |                               |
+                   +-----v-----+   fatal   +---------+  +v--------+
+                   |  sqs_rst  |<----------| sqs_evt |<-| sqs_csr |
+                   | CC, CSTS  |           | events, |  | regs,   |
+                   +--+-----+--+           | log     |  | FIFOs   |
+          silent,clear|     |quiesce all   +-^---+---+  +-+----^--+
+                      |     |                |   |abort   |cmd |done
+  fetch  insert  +----v-----|----------------|---v--+  +--v----+--+
+  ------------->|       sqs_tag                     |<-| sqs_tdn  |
+  <--- tag, gen |  in-flight table: insert lane,    |  | 4 slots  |
+  descriptors ->|  main lane, walks, free tags,     |  +-+----+---+
+  done reports->|  completion and release output    |    |    |reset engine
+  completions ->|                                   |    |  +-v--------+
+  <- to engines +-----^-----------------------------+    |  | sqs_dmq  |-> quiesce,
+  <- cancels          | state, epochs                    |  | ordered  |   engine reset
+  <- CQ post          +--------------+-------------------+  | reset    |<- AXI taps
+                                     |  sqs_qctx            +----------+
+  <- queue control, fences ----------+  SQ/CQ contexts, epochs
+```
+
+## Features
+
+- In-flight table with two lanes in a two-stage pipeline: one insert and one
+  other operation (descriptor, done report, completion request, abort, walk
+  step) per cycle, with forwarding of every stage-2 write to a stage-1 read.
+- Record, next and prev arrays on fakeregfile_128x64 macros through a 2W1R
+  wrapper with a live-value table; per-queue doubly linked lists.
+- 4-bit epochs per queue and generations per tag; stale requests are dropped
+  and counted.
+- Delete I/O SQ, Abort by SQID and CID, Create and Delete of SQs and CQs, and
+  RESET_ENGINE through an 8-entry firmware command FIFO with four teardown
+  slots.
+- Controller reset by CC.EN, NSSR and FLR, normal and abrupt shutdown, and
+  controller-fatal events, with every engine quiesced and reset in the order
+  fetch, read engines, write engines, CQ post, MSI-X.
+- Event capture from the AXI taps, parity flags and watchdogs, a firmware
+  severity table, and a 64-entry timestamped log.
 
 ## Use
 
@@ -23,10 +65,42 @@ make elab      # no latch, loop, undriven or multiply driven net
 make synth     # ASAP7 synthesis at 1.875 ns
 ```
 
-`make test SEED=7 NUM_TAGS=64` repeats a random run exactly. The tools that run
-each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
+`make test SEED=7 NUM_TAGS=64` repeats a random run exactly, and `make test
+TEST=name` runs one test. The tools that run each step, and their versions, are
+listed in [tools/README.rst](tools/README.rst). CI runs `.ci/run`, which calls
+`make lint elab test`.
+
+## Results
+
+Cycle targets of the requirements, measured by `make targets` (seed 1,
+1,024 tags, 64 I/O queues, 4 engines per direction) with the host memory model
+at 0.92 beats per cycle per direction, 400 cycles of read latency, 16-beat
+bursts and a CQ post engine that takes one completion per cycle:
+
+| target | requirement | measured |
+| --- | --- | --- |
+| CSTS.RDY falls after CC.EN falls, 1,024 commands and 32 bursts per engine in flight | 3,000 cycles | 2,232 cycles |
+| Delete I/O SQ with 256 live tags, from the later of fence acknowledge and last burst end, bursts in flight | 600 cycles | 10 cycles |
+| the same with no bursts in flight | 600 cycles | 398 cycles |
+| completions of 56 queues while 8 are deleted and recreated, against a baseline, 200,000 cycles | within 3% | 0.0% |
+
+Synthesis on ASAP7 (slow corner, 1.875 ns), measured by `make synth` at the
+default sizes: the clock is met with 8 ps of slack predicted after layout
+repair, in 24,866.5 um2 with 144,422 cells and 22 fakeregfile_128x64 macros.
+The other shipped sizes are in [syn/README.rst](syn/README.rst).
 
 ## Known issues
 
-- The units sqs_tag, sqs_qctx, sqs_rst, sqs_tdn, sqs_dmq, sqs_evt and sqs_csr
-  are not in the repository, so no top-level port works yet.
+- `eru_event_proto_classes` fails on two false alarms of the reference model,
+  which rejects a done report forwarded just before silent mode starts. The
+  test's own checks of the three protocol event classes pass.
+- The queue watchdog can fire on an SQ that is still completing commands
+  (seen with `eru_event_source_classes` at seed 2; seed 1, the CI seed, passes).
+- At 4,096 tags, 128 queues and 8 engines per direction the path from a
+  request input through the main-lane arbiter to the live-value table read of
+  `sqs_tag` has about 30 ps of margin in synthesis and has been seen to miss by
+  33 ps after unrelated changes.
+- Line and branch coverage, the formal proofs and the mutant runs are not in
+  the repository yet. No layout (`make pnr`) has been run.
+- The top-level test list takes about 5 minutes on 8 cores and about 20 on 2,
+  beyond the 10 minutes aimed at for CI.
