@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 import argparse
+import concurrent.futures
 import csv
+import glob
 import os
 import re
 import shutil
@@ -47,15 +49,23 @@ def candidates(path):
                 continue
             if re.search(r"^\s*(input|output|logic|localparam|parameter|typedef|import|module|end)", code):
                 continue
-            if any(re.search(pattern, code) for pattern, _ in OPERATORS) and ("=" in code or "?" in code or "if" in code):
+            if "i_rst_n" in code:
+                continue
+            if any(mutate(code, pattern, replacement) for pattern, replacement in OPERATORS):
                 lines.append(number)
     return lines
 
 
+ASSIGN = re.compile(r"^(\s*(?:assign\s+)?[\w\.\[\]:'\s+-]+?(?:<=|(?<![=!<>])=(?!=)))(.*)$")
+
+
 def mutate(text, pattern, replacement):
+    # only the right-hand side of an assignment is mutated
     code, sep, comment = text.partition("//")
-    new = re.sub(pattern, replacement, code, count=1)
-    return None if new == code else new + sep + comment
+    match = ASSIGN.match(code)
+    head, body = (match.group(1), match.group(2)) if match else ("", code)
+    new = re.sub(pattern, replacement, body, count=1)
+    return None if new == body else head + new + sep + comment
 
 
 def ran_and_failed(log):
@@ -87,29 +97,40 @@ def write_table(rows):
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    path = f"rtl/{args.unit}.sv"
-    pool = [str(n) for n in candidates(path) if (path, str(n)) not in taken]
-    picked = subprocess.run(
-        ["shuf", "-n", str(len(pool)), f"--random-source={args.random_source}"],
-        input="\n".join(pool) + "\n", capture_output=True, text=True, check=True,
-    ).stdout.split()
-    with open(path, encoding="utf-8") as handle:
-        text = handle.read().splitlines()
+    files = sorted(glob.glob(f"rtl/{args.unit}.sv") + glob.glob(f"rtl/{args.unit}_*.sv"))
+    texts = {}
+    pools = {"control": [], "data": []}
+    for path in files:
+        with open(path, encoding="utf-8") as handle:
+            texts[path] = handle.read().splitlines()
+        for number in candidates(path):
+            if (path, str(number)) in taken:
+                continue
+            kind = "control" if CONTROL.search(texts[path][number - 1]) else "data"
+            pools[kind].append(f"{path}:{number}")
+    wanted = {"control": (args.count + 1) // 2, "data": args.count // 2}
     added = 0
-    for number in picked:
-        if added == args.count:
-            break
-        old = text[int(number) - 1]
-        for pattern, replacement in OPERATORS:
-            new = mutate(old, pattern, replacement)
-            if new is not None:
+    for kind in ("control", "data"):
+        picked = subprocess.run(
+            ["shuf", f"--random-source={args.random_source}"],
+            input="\n".join(pools[kind]) + "\n", capture_output=True, text=True, check=True,
+        ).stdout.split()
+        count = 0
+        for entry in picked:
+            if count == wanted[kind]:
                 break
-        else:
-            continue
-        kind = "control" if CONTROL.search(old) else "data"
-        rows.append({"id": f"m{len(rows) + 1:02d}", "unit": args.unit, "file": path, "line": number,
-                     "kind": kind, "old": old.strip(), "new": new.strip(), "test": args.test})
-        added += 1
+            path, number = entry.rsplit(":", 1)
+            old = texts[path][int(number) - 1]
+            for pattern, replacement in OPERATORS:
+                new = mutate(old, pattern, replacement)
+                if new is not None:
+                    break
+            else:
+                continue
+            rows.append({"id": f"m{len(rows) + 1:02d}", "unit": args.unit, "file": path, "line": number,
+                         "kind": kind, "old": old.strip(), "new": new.strip(), "test": args.test})
+            count += 1
+            added += 1
     write_table(rows)
     print(f"{added} rows added for {args.unit}")
 
@@ -118,38 +139,44 @@ def run(args):
     rows = [row for row in read_table() if not args.id or row["id"] in args.id]
     if not rows:
         sys.exit("no mutant selected")
-    survivors = []
-    for row in rows:
-        copy = os.path.join("build/mutants", row["id"])
-        shutil.rmtree(copy, ignore_errors=True)
-        shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git"))
-        target = os.path.join(copy, row["file"])
-        with open(target, encoding="utf-8") as handle:
-            text = handle.read().splitlines(keepends=True)
-        number = int(row["line"]) - 1
-        if number >= len(text) or text[number].strip() != row["old"]:
-            print(f"GONE {row['id']}: line {row['line']} of {row['file']} no longer holds the drawn text")
-            survivors.append(row["id"])
-            continue
-        indent = text[number][: len(text[number]) - len(text[number].lstrip())]
-        text[number] = indent + row["new"] + "\n"
-        with open(target, "w", encoding="utf-8") as handle:
-            handle.writelines(text)
-        result = subprocess.run(["make", "-s", "test", f"TEST={row['test']}", f"SEED={args.seed}"],
-                                cwd=copy, capture_output=True, text=True)
-        log = result.stdout + result.stderr
-        with open(os.path.join(copy, "mutant.log"), "w", encoding="utf-8") as handle:
-            handle.write(log)
-        if result.returncode == 0:
-            print(f"SURVIVED {row['id']} ({row['test']})")
-            survivors.append(row["id"])
-        elif ran_and_failed(os.path.join(copy, "build/test", row["test"], "sim.log")):
-            print(f"KILLED {row['id']} ({row['test']})")
-        else:
-            print(f"ERROR {row['id']}: the run did not end in a test failure, see {copy}/mutant.log")
-            survivors.append(row["id"])
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, args), rows))
+    survivors = [row_id for row_id, killed in outcomes if not killed]
     print(f"{len(rows) - len(survivors)} passed, {len(survivors)} failed")
     return 1 if survivors else 0
+
+
+def run_one(row, args):
+    copy = os.path.join("build/mutants", row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git"))
+    target = os.path.join(copy, row["file"])
+    with open(target, encoding="utf-8") as handle:
+        text = handle.read().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(text) or text[number].strip() != row["old"]:
+        # the line may have moved; a unique match of the drawn text still counts
+        matches = [index for index, line in enumerate(text) if line.strip() == row["old"]]
+        number = matches[0] if len(matches) == 1 else -1
+    if number < 0:
+        print(f"GONE {row['id']}: {row['file']} no longer holds the drawn line", flush=True)
+        return row["id"], False
+    indent = text[number][: len(text[number]) - len(text[number].lstrip())]
+    text[number] = indent + row["new"] + "\n"
+    with open(target, "w", encoding="utf-8") as handle:
+        handle.writelines(text)
+    result = subprocess.run(["make", "-s", "test", f"TEST={row['test']}", f"SEED={args.seed}", "JOBS=1"],
+                            cwd=copy, capture_output=True, text=True)
+    with open(os.path.join(copy, "mutant.log"), "w", encoding="utf-8") as handle:
+        handle.write(result.stdout + result.stderr)
+    if result.returncode == 0:
+        print(f"SURVIVED {row['id']} ({row['test']})", flush=True)
+        return row["id"], False
+    if ran_and_failed(os.path.join(copy, "build/test", row["test"], "sim.log")):
+        print(f"KILLED {row['id']} ({row['test']})", flush=True)
+        return row["id"], True
+    print(f"ERROR {row['id']}: the run did not end in a test failure, see {copy}/mutant.log", flush=True)
+    return row["id"], False
 
 
 def main():
@@ -163,6 +190,7 @@ def main():
     two = sub.add_parser("run")
     two.add_argument("id", nargs="*")
     two.add_argument("--seed", type=int, default=1)
+    two.add_argument("--jobs", type=int, default=os.cpu_count())
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
