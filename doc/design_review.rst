@@ -11,113 +11,120 @@ test fails or does not exist yet is also listed in the README's known issues.
 First review
 ------------
 
-== ============================================ ====== =============================== ===================
-#  failing case                                 sev.   fix                             covered by
-== ============================================ ====== =============================== ===================
-1  A fetch from SQ 17 is half done when its     high   The epoch advances at the fence (pending)
-   delete starts. With the epoch bumped at             acknowledge. Inserts,
-   delete start the fetched command is refused         descriptors and completions
-   and never completed. The same holds at the          with the current epoch are
-   global fence of a normal shutdown.                  taken until then and the walk
-                                                       aborts them. The global fence
-                                                       has an acknowledge.
-2  Two done reports for one tag on consecutive  high   Every stage-2 write of either   (pending)
-   cycles both read count 2 and write 1, and           lane is forwarded to a stage-1
-   the tag sticks in RETIRING. A completion and        read of the same entry.
-   an abort one cycle apart both see count 0
-   and complete twice.
-3  SQ 5 holds P then T. Insert of N writes      high   Same forwarding. The tail comes (pending)
-   next[T] while the completion of T reads the         from the tail register, never
-   old next[T]. The unlink links P to a stale          from next of a tail entry.
-   pointer and N falls out of the list.
-4  A delete walk holds Y as its next entry and  high   Every stage-2 unlink is         (pending)
-   loses the lane. Y completes, is freed and           compared with the four walk
-   reused on SQ 5. The walk aborts SQ 5's              cursors. A matching cursor
-   command and never visits Z.                         moves to the successor, or the
-                                                       walk ends at the tail.
-5  Abort frees tag 9 while the command          high   A 4-bit generation per tag on   (pending)
-   processor still reads its PRP list. Tag 9           insert responses, descriptors,
-   is reused on the same SQ and epoch, and the         done reports, completion
-   late descriptor moves data for the new              requests and cancels, with
-   command.                                            mismatches dropped. A release
-                                                       stream tells the command
-                                                       processor of every abort.
-6  A delete walk cancels a tag that is ACTIVE   high   An abort at count 0 completes   (pending)
-   at count 0. No done report comes, the tag           and frees the tag in the same
-   stays ABORTING and the delete never ends.           operation. ABORTING is entered
-   The same after RESET_ENGINE flushes its             only with bursts in flight.
-   last descriptor.
-7  WR0's last burst for tag T gets SLVERR. The  high   The done report carries the     (pending)
-   done report and a success completion reach          error flag and marks the
-   the lane before the error event, and the            record in the same operation.
-   host is told success.                               The completion then carries
-                                                       the data-transfer-error status.
-8  CC.EN falls while tags are ABORTING. CQ      high   From the start of a controller  (pending)
-   post is quiesced, the completion buffer             reset or fatal event the table
-   fills, the lane stalls, flushed done reports        emits nothing, frees count-0
-   back up and the quiesce times out, turning          tags silently and flushes its
-   an ordinary reset fatal.                            output buffers.
-9  The reset budget assumed a read engine       medium Budget recomputed with a        (pending)
-   drains at one beat per cycle, four times            link-rate host model.
-   the link rate.
-10 256 ACTIVE tags with one queued descriptor   medium Delete latency is counted from  (pending)
-   each take 512 lane operations, and a CQ             the later of the fence
-   post engine with 32 outstanding writes              acknowledge and the last burst
-   takes 3,200 cycles for 256 completions.             end. A walk wins at least half
-                                                       the contended lane. The CQ post
-                                                       rate is a condition of the
-                                                       target.
-11 Engines at one beat per cycle load the main  medium One link-rate host model for    (pending)
-   lane with 1.5 operations per cycle, which           every target, about 0.35 lane
-   the isolation and reset budgets cannot              operations per cycle.
-   both assume.
-12 Two read engines with SLVERR on every beat   medium One event per burst. Actions    (pending)
-   raise 32 events in 16 cycles. The log               use pending registers that
-   queues overflow and the lost entry, always          never drop. Lost log entries
-   fatal, brings the controller down.                  are counted, and only a lost
-                                                       action is fatal.
-13 An ABORT that walks the SQ comparing CIDs    low    None. The walk visits one       (pending)
-   was read as a loop that searches a RAM.             entry per lane cycle and shares
-                                                       the lane fairly, and Abort is a
-                                                       rare admin command.
-== ============================================ ====== =============================== ===================
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 32 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - A fetch from SQ 17 is half done when its delete starts. With the epoch bumped at delete start the fetched command is refused and never completed. The same holds at the global fence of a normal shutdown.
+     - high
+     - The epoch advances at the fence acknowledge. Inserts, descriptors and completions with the current epoch are taken until then and the walk aborts them. The global fence has an acknowledge.
+     - ``review_delete_fetch``, ``review_shutdown_fetch``, ``eru_delete_half_fetch``
+   * - 2
+     - Two done reports for one tag on consecutive cycles both read count 2 and write 1, and the tag sticks in RETIRING. A completion and an abort one cycle apart both see count 0 and complete twice.
+     - high
+     - Every stage-2 write of either lane is forwarded to a stage-1 read of the same entry.
+     - ``tag_pairs``, ``tag_pairs_1024``, ``review_back_to_back``
+   * - 3
+     - SQ 5 holds P then T. Insert of N writes next[T] while the completion of T reads the old next[T]. The unlink links P to a stale pointer and N falls out of the list.
+     - high
+     - Same forwarding. The tail comes from the tail register, never from next of a tail entry.
+     - ``tag_tail_unlink``, ``tag_tail_unlink_1024``, ``review_one_queue``
+   * - 4
+     - A delete walk holds Y as its next entry and loses the lane. Y completes, is freed and reused on SQ 5. The walk aborts SQ 5's command and never visits Z.
+     - high
+     - Every stage-2 unlink is compared with the four walk cursors. A matching cursor moves to the successor, or the walk ends at the tail.
+     - ``tag_walk_cursor``, ``review_delete_busy``, ``eru_walk_churn``
+   * - 5
+     - Abort frees tag 9 while the command processor still reads its PRP list. Tag 9 is reused on the same SQ and epoch, and the late descriptor moves data for the new command.
+     - high
+     - A 4-bit generation per tag on insert responses, descriptors, done reports, completion requests and cancels, with mismatches dropped. A release stream tells the command processor of every abort.
+     - ``review_stale_gen``
+   * - 6
+     - A delete walk cancels a tag that is ACTIVE at count 0. No done report comes, the tag stays ABORTING and the delete never ends. The same after RESET_ENGINE flushes its last descriptor.
+     - high
+     - An abort at count 0 completes and frees the tag in the same operation. ABORTING is entered only with bursts in flight.
+     - ``tag_count_zero``, ``eru_delete_idle_tags``, ``eru_reset_engine_delete``, ``review_engine_reset``
+   * - 7
+     - WR0's last burst for tag T gets SLVERR. The done report and a success completion reach the lane before the error event, and the host is told success.
+     - high
+     - The done report carries the error flag and marks the record in the same operation. The completion then carries the data-transfer-error status.
+     - ``tag_error_mark``, ``review_slverr_last``
+   * - 8
+     - CC.EN falls while tags are ABORTING. CQ post is quiesced, the completion buffer fills, the lane stalls, flushed done reports back up and the quiesce times out, turning an ordinary reset fatal.
+     - high
+     - From the start of a controller reset or fatal event the table emits nothing, frees count-0 tags silently and flushes its output buffers.
+     - ``review_reset_during``, ``eru_reset_during_delete``, ``eru_cqp_error_shutdown``, ``review_fatal_shutdown``
+   * - 9
+     - The reset budget assumed a read engine drains at one beat per cycle, four times the link rate.
+     - medium
+     - Budget recomputed with a link-rate host model.
+     - ``eru_target_reset`` (``make targets``)
+   * - 10
+     - 256 ACTIVE tags with one queued descriptor each take 512 lane operations, and a CQ post engine with 32 outstanding writes takes 3,200 cycles for 256 completions.
+     - medium
+     - Delete latency is counted from the later of the fence acknowledge and the last burst end. A walk wins at least half the contended lane. The CQ post rate is a condition of the target.
+     - ``eru_target_delete`` (``make targets``)
+   * - 11
+     - Engines at one beat per cycle load the main lane with 1.5 operations per cycle, which the isolation and reset budgets cannot both assume.
+     - medium
+     - One link-rate host model for every target, about 0.35 lane operations per cycle.
+     - ``eru_target_isolation`` (``make targets``)
+   * - 12
+     - Two read engines with SLVERR on every beat raise 32 events in 16 cycles. The log queues overflow and the lost entry, always fatal, brings the controller down.
+     - medium
+     - One event per burst. Actions use pending registers that never drop. Lost log entries are counted, and only a lost action is fatal.
+     - ``eru_error_storm``
+   * - 13
+     - An ABORT that walks the SQ comparing CIDs was read as a loop that searches a RAM.
+     - low
+     - None. The walk visits one entry per lane cycle and shares the lane fairly, and Abort is a rare admin command.
+     - ``eru_abort_long_list``
 
 Second review
 -------------
 
-== ============================================ ====== =============================== ===================
-#  failing case                                 sev.   fix                             covered by
-== ============================================ ====== =============================== ===================
-14 RESET_ENGINE cuts short the descriptor in    high   An engine reports as flushed    (pending)
-   progress. Reported as done, the command             every descriptor that quiesce
-   completes with success and the host buffer          cut short. A flushed report
-   has holes. A RETIRING tag whose last                aborts a tag that is not
-   descriptor is flushed emits its stored              ABORTING with cause engine
-   success.                                            reset and replaces a stored
-                                                       status.
-15 After a quiesce timeout an engine is reset   high   The timeout raises a fatal      (pending)
-   with a write burst half sent. Its next              event, but the stage is reset
-   burst completes the old one at the old              only once its tap shows no
-   address, and late read beats reach a new            outstanding and no open burst.
-   command with the same tag.                          CSTS.RDY stays set until then.
-16 SQ 17 holds every tag, all QUEUED, and the   high   The delete walk starts when the (pending)
-   fetch engine waits to insert one more. The          fence is sent and runs again
-   fence acknowledge needs the insert, the             after the acknowledge. In
-   insert a free tag, and the walk waits for           silent mode inserts are taken
-   the acknowledge. A controller reset sticks          and refused without a tag.
-   the same way.
-17 A cancel queued at WR0 for tag T is taken    high   Cancels carry the generation    (pending)
-   after T ended and was reused. The engine            and engines match it.
-   flushes the new command's data. An error            Command-level AXI aborts come
-   abort raised from the tap, which has no             from the done report's error
-   generation, can hit T's next owner.                 flag, which has a generation.
-18 DELETE_CQ and normal shutdown finish while   high   Completions are counted per CQ  (pending)
-   completions for that CQ are still in the            from the completion output to
-   CQ post engine. The host frees the CQ and           the B response of their write.
-   the entries land in freed memory.                   DELETE_CQ and normal shutdown
-                                                       wait for the count to be 0.
-19 A queue watchdog event on the admin queue,   medium A queue event on QID 0 is       (pending)
-   whose Asynchronous Event Request may stay           controller-fatal. Tags inserted
-   open for days, deletes SQ 0 while CSTS              as Asynchronous Event Requests
-   still shows a healthy controller.                   are exempt from the watchdog.
-== ============================================ ====== =============================== ===================
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 32 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 14
+     - RESET_ENGINE cuts short the descriptor in progress. Reported as done, the command completes with success and the host buffer has holes. A RETIRING tag whose last descriptor is flushed emits its stored success.
+     - high
+     - An engine reports as flushed every descriptor that quiesce cut short. A flushed report aborts a tag that is not ABORTING with cause engine reset and replaces a stored status.
+     - ``eru_reset_engine_busy``, ``review_engine_reset``
+   * - 15
+     - After a quiesce timeout an engine is reset with a write burst half sent. Its next burst completes the old one at the old address, and late read beats reach a new command with the same tag.
+     - high
+     - The timeout raises a fatal event, but the stage is reset only once its tap shows no outstanding and no open burst. CSTS.RDY stays set until then.
+     - ``eru_quiesce_timeout``, ``eru_qsc_timeout``
+   * - 16
+     - SQ 17 holds every tag, all QUEUED, and the fetch engine waits to insert one more. The fence acknowledge needs the insert, the insert a free tag, and the walk waits for the acknowledge. A controller reset sticks the same way.
+     - high
+     - The delete walk starts when the fence is sent and runs again after the acknowledge. In silent mode inserts are taken and refused without a tag.
+     - ``eru_full_table_delete``, ``eru_full_table_reset``, ``review_full_table``
+   * - 17
+     - A cancel queued at WR0 for tag T is taken after T ended and was reused. The engine flushes the new command's data. An error abort raised from the tap, which has no generation, can hit T's next owner.
+     - high
+     - Cancels carry the generation and engines match it. Command-level AXI aborts come from the done report's error flag, which has a generation.
+     - ``tag_fast_reuse``, ``review_stale_gen``, ``eru_abort_mid_burst``
+   * - 18
+     - DELETE_CQ and normal shutdown finish while completions for that CQ are still in the CQ post engine. The host frees the CQ and the entries land in freed memory.
+     - high
+     - Completions are counted per CQ from the completion output to the B response of their write. DELETE_CQ and normal shutdown wait for the count to be 0.
+     - ``eru_delete_cq_unwritten``, ``eru_shutdown_unwritten``
+   * - 19
+     - A queue watchdog event on the admin queue, whose Asynchronous Event Request may stay open for days, deletes SQ 0 while CSTS still shows a healthy controller.
+     - medium
+     - A queue event on QID 0 is controller-fatal. Tags inserted as Asynchronous Event Requests are exempt from the watchdog.
+     - ``eru_watchdogs``, ``eru_event_source_classes``
