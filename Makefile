@@ -57,7 +57,7 @@ WC_LIBS = \
 	$(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 MACRO_LIBS = $(addprefix $(LIB_DIR)/,$(addsuffix .lib,$(MACROS)))
 
-.PHONY: all lint test elab synth clean check-tools versions
+.PHONY: all lint test elab synth formal clean check-tools versions
 
 all: lint test elab
 
@@ -111,6 +111,16 @@ synth:
 	  $(SYNTH_CMD) > $(BUILD)/synth/synth.log 2>&1 || { tail -20 $(BUILD)/synth/synth.log; exit 1; }
 	@$(SYNTH_REPORT) $(BUILD)/synth $(MACROS)
 
+# proofs of the in-flight table at 4 tags and 2 queues, failing on any result but a pass
+FORMAL_OUT = $(abspath $(BUILD))/formal
+
+formal:
+	@command -v sby > /dev/null || { echo "formal: sby not found"; exit 1; }
+	@mkdir -p $(FORMAL_OUT)
+	@cd formal && sby -f -j $(JOBS) --prefix $(FORMAL_OUT)/sqs_tag sqs_tag.sby \
+	  > $(FORMAL_OUT)/sqs_tag.log 2>&1; status=$$?; \
+	  grep -E "DONE|Assert failed|Unreached" $(FORMAL_OUT)/sqs_tag.log; exit $$status
+
 check-tools:
 	@for tool in $(CHECKED_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
@@ -134,4 +144,4 @@ targets:
 
 # deliberate one-line faults of dv/mutants/mutants.tsv, each run on a copy of the tree
 mutants:
-	@python3 dv/mutants/mutate.py run $(MUTANT) --seed $(SEED)
+	@python3 dv/mutants/mutate.py run $(MUTANT) --seed $(SEED) --jobs $(JOBS)

@@ -432,10 +432,12 @@ Order and throughput
 
 The table has two lanes in a two-stage pipeline. The insert lane takes one
 insert per cycle. The main lane takes one other operation per cycle, chosen
-round robin among the descriptor ports, the done ports, the completion port
-and walk steps, with a walk winning at least every second cycle while it is
-contended. An abort from event handling wins over every other source, so that
-aborts raised by done reports can never pile up behind them. Operations on one tag take effect in the
+round robin among the descriptor ports, the done ports and the completion
+port, alternating with walk steps while both wait, so that a walk wins at
+least every second cycle that no abort takes. An abort from event handling
+wins over every other source, so that aborts raised by done reports can never
+pile up behind them. From the second cycle of silent mode an abort needs no
+room in any output buffer. Operations on one tag take effect in the
 order the main lane takes them, and each sees the result of the one before,
 also on consecutive cycles. Insert and unlink sustain one each per cycle
 together. A main-lane operation is taken only when every output it may write

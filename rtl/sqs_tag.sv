@@ -174,6 +174,7 @@ module sqs_tag
 
   logic                                                           awake_r;
   logic                                                           alive_r;
+  logic                                                           silent_r;
 
   // insert lane
   logic                                                           free_avail;
@@ -469,15 +470,26 @@ module sqs_tag
   // An operation taken in the cycle of a table clear is carried out on the
   // cleared table, which keeps the clear off the read address path. A silent
   // abort pushes neither a completion nor a cancel and needs no room.
-  assign abort_ok = i_silent || (cancel_room_r && abort_room);
+  // Room is waived a cycle after silent mode starts and until a cycle after it
+  // ends, which keeps i_silent off the read address path. Silent mode ends two
+  // cycles after a clear, and every buffer is empty then.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      silent_r <= 1'b0;
+    end else begin
+      silent_r <= i_silent;
+    end
+  end
+
+  assign abort_ok = silent_r || (cancel_room_r && abort_room);
 
   always_comb begin
     for (int d = 0; d < NUM_DE; d++) begin
-      rest_req[d] = alive_r && i_desc_valid[d] && !i_de_hold[d] && (i_silent || edesc_room_r[d]);
+      rest_req[d] = alive_r && i_desc_valid[d] && !i_de_hold[d] && (silent_r || edesc_room_r[d]);
       rest_req[NUM_DE+d] = alive_r && i_edone_valid[d]
-          && (i_silent || (done_room_r[d] && norm_room && abort_room));
+          && (silent_r || (done_room_r[d] && norm_room && abort_room));
     end
-    rest_req[REST_CPL] = alive_r && i_cpl_valid && (i_silent || norm_room);
+    rest_req[REST_CPL] = alive_r && i_cpl_valid && (silent_r || norm_room);
     for (int slot = 0; slot < NUM_WALK; slot++) begin
       walk_req[slot] = alive_r && walk_active[slot] && abort_ok;
     end
