@@ -63,12 +63,15 @@ make lint      # Verilator -Wall and slang on every shipped build
 make test      # every test of dv/tests.list; SEED, NUM_TAGS, NUM_IOQ, NUM_DMA
 make elab      # no latch, loop, undriven or multiply driven net
 make synth     # ASAP7 synthesis at 1.875 ns
+make formal    # proofs of the in-flight table at 4 tags and 2 queues
+make targets   # the three cycle targets of the requirements
+make mutants   # the deliberate one-line faults of dv/mutants/mutants.tsv
 ```
 
 `make test SEED=7 NUM_TAGS=64` repeats a random run exactly, and `make test
 TEST=name` runs one test. The tools that run each step, and their versions, are
 listed in [tools/README.rst](tools/README.rst). CI runs `.ci/run`, which calls
-`make lint elab test`.
+`make lint elab formal test`.
 
 ## Results
 
@@ -89,6 +92,11 @@ default sizes: the clock is met with 8 ps of slack predicted after layout
 repair, in 24,866.5 um2 with 144,422 cells and 22 fakeregfile_128x64 macros.
 The other shipped sizes are in [syn/README.rst](syn/README.rst).
 
+`make formal` proves, unbounded by k-induction at 4 tags, 2 queues and 2 data
+engines, that the in-flight table keeps its per-queue lists consistent, ends
+every command exactly once, never frees a tag with bursts in flight and walks
+each list without skipping or repeating a tag ([formal/README.rst](formal/README.rst)).
+
 ## Known issues
 
 - `eru_event_proto_classes` fails on two false alarms of the reference model,
@@ -100,7 +108,7 @@ The other shipped sizes are in [syn/README.rst](syn/README.rst).
   request input through the main-lane arbiter to the live-value table read of
   `sqs_tag` has about 30 ps of margin in synthesis and has been seen to miss by
   33 ps after unrelated changes.
-- Line and branch coverage, the formal proofs and the mutant runs are not in
-  the repository yet. No layout (`make pnr`) has been run.
+- Line and branch coverage is not measured yet, the mutant runs are not part
+  of CI, and no layout (`make pnr`) has been run.
 - The top-level test list takes about 5 minutes on 8 cores and about 20 on 2,
   beyond the 10 minutes aimed at for CI.
