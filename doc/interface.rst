@@ -516,7 +516,9 @@ the command FIFO only when the done FIFO has room for its entry. Creates and
 CQ deletes end within a few cycles. DELETE_SQ, ABORT and queue faults take one
 of four teardown slots and run at the same time as later commands. While all
 four slots are busy, a command that needs one waits at the head of the FIFO,
-and so do the commands behind it.
+and so do the commands behind it. A DELETE_SQ or ABORT needs a slot when its
+SQ is active as it reaches the head of the FIFO. A delete or abort that has
+left the FIFO keeps its slot from then on, so a queue fault cannot take it.
 
 ============ ============================================== ===================
 op           outcome                                        result

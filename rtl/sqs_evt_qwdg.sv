@@ -117,7 +117,10 @@ module sqs_evt_qwdg
     end
   end
 
-  assign hit = visit_valid_r && !visit_restart_r && !visit_fired && count >= limit_r;
+  // Check the enable again at the visit. Its restart flag was sampled a cycle
+  // before the limit, and a timeout just written to 0 would otherwise fire
+  // every live queue against a limit of 0.
+  assign hit = visit_valid_r && enabled_r && !visit_restart_r && !visit_fired && count >= limit_r;
   assign count_sum = {1'b0, count} + SWEEP_CYCLES;
 
   always_comb begin
@@ -154,10 +157,44 @@ module sqs_evt_qwdg
   end
 
 `ifndef SYNTHESIS
+  // reference count of the cycles without a completion while the queue has
+  // live tags, against the timeout as the design samples it
+  localparam int LATE_CYCLES = 2 * NUM_Q + 4;
+  logic        [TIMEOUT_W-1:0] timeout_ref;
+  logic        [TIMEOUT_W-1:0] timeout_ref_q;
+  int unsigned                 settled_cycles;
+  int unsigned                 quiet_cycles   [NUM_Q];
+
+  always_ff @(posedge i_clk) begin
+    timeout_ref   <= i_rst_n ? i_timeout : '0;
+    timeout_ref_q <= timeout_ref;
+    if (!i_rst_n || i_timeout != timeout_ref) begin
+      settled_cycles <= 0;
+    end else if (settled_cycles < LATE_CYCLES + 1) begin
+      settled_cycles <= settled_cycles + 1;
+    end
+    for (int queue = 0; queue < NUM_Q; queue++) begin
+      if (!i_rst_n || timeout_ref == '0 || !i_live[queue] || cpl_hit[queue]) begin
+        quiet_cycles[queue] <= 0;
+      end else if (quiet_cycles[queue] < 32'hffff_ffff) begin
+        quiet_cycles[queue] <= quiet_cycles[queue] + 1;
+      end
+    end
+  end
+
+  a_event_not_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_evt_valid |-> timeout_ref_q != '0 && quiet_cycles[o_evt_sqid] >= timeout_ref_q);
+  for (genvar queue = 0; queue < NUM_Q; queue++) begin : g_check
+    a_event_not_late :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        timeout_ref != '0 && settled_cycles > LATE_CYCLES
+        && longint'(quiet_cycles[queue]) > longint'(timeout_ref) + longint'(LATE_CYCLES) |-> fired_r[queue]);
+  end
   a_sweep_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(sweep_r) < NUM_Q);
   a_no_event_when_off :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !enabled_r |=> !hit);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !enabled_r |-> !hit);
 `endif
 
 endmodule

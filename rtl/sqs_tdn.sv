@@ -116,6 +116,8 @@ module sqs_tdn
   logic                                         cmd_sq_in_range;
   logic                                         cmd_sq_active;
   logic                                         cmd_needs_slot;
+  logic                                         peek_valid_r;
+  logic                                         peek_needs_slot_r;
   logic                                         fwdone_take;
 
   // queue pulses
@@ -214,8 +216,24 @@ module sqs_tdn
   assign cmd_sq_active = cmd_sq_in_range && sq_state_all[i_cmd_sqid[QID_W-1:0]] == Q_ACTIVE;
   assign cmd_needs_slot = cmd_sq_active
       && ((i_cmd_op == OP_DELETE_SQ && i_cmd_sqid != '0) || i_cmd_op == OP_ABORT);
+
+  // The head of the FIFO is classified a cycle ahead, which keeps the queue
+  // state lookup off the ready path. A classification is used only for the
+  // entry that was already at the head in the cycle before.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      peek_valid_r <= 1'b0;
+    end else begin
+      peek_valid_r <= i_cmd_valid && !cmd_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    peek_needs_slot_r <= cmd_needs_slot;
+  end
+
   assign o_cmd_ready = (head_state_r == H_EMPTY) && credit_ok_r && !qf_turn
-      && (i_flush || slot_any_free || (decide_ok && !cmd_needs_slot));
+      && (i_flush || slot_any_free || (peek_valid_r && decide_ok && !peek_needs_slot_r));
   assign cmd_take = i_cmd_valid && o_cmd_ready;
 
   // done credits
@@ -713,6 +731,11 @@ module sqs_tdn
   a_slot_cmd_waits_in_fifo :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cmd_take && !i_flush && cmd_needs_slot |-> slot_any_free);
+  a_cmd_held_with_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
+      {i_cmd_op, i_cmd_sqid}
+  ));
   a_head_finds_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_state_r == H_DECIDE && decide_ok && sq_now_r == Q_ACTIVE
