@@ -102,8 +102,6 @@ each list without skipping or repeating a tag ([formal/README.rst](formal/README
 - `eru_event_proto_classes` fails on two false alarms of the reference model,
   which rejects a done report forwarded just before silent mode starts. The
   test's own checks of the three protocol event classes pass.
-- The queue watchdog can fire on an SQ that is still completing commands
-  (seen with `eru_event_source_classes` at seed 2; seed 1, the CI seed, passes).
 - At 4,096 tags, 128 queues and 8 engines per direction the path from a
   request input through the main-lane arbiter to the live-value table read of
   `sqs_tag` has about 30 ps of margin in synthesis and has been seen to miss by
