@@ -73,6 +73,23 @@ TEST=name` runs one test. The tools that run each step, and their versions, are
 listed in [tools/README.rst](tools/README.rst). CI runs `.ci/run`, which calls
 `make lint elab formal test`.
 
+## Tests
+
+`dv/tests.list` holds every test that `make test` and CI run: unit tests of
+the shared pieces (`dv/unit`), the in-flight table's own testbench with its
+reference model (`dv/tag`, [dv/tag/README.rst](dv/tag/README.rst)), and the
+top-level testbench with neighbor models, a transaction-level reference model
+and the invariant checkers (`dv/tb`, `dv/model`, `dv/tests`,
+[dv/tb/README.rst](dv/tb/README.rst)). Most tests run at the default sizes
+(1,024 tags, 64 I/O queues, 4 engines per direction). The size extremes run in
+CI too: 64 tags in most of the table's tests and several top-level ones,
+4,096 tags with 128 queues and 8 engines per direction in a random and a queue
+test at the top and in the table's random test, and 64 tags with 1 queue and
+1 engine per direction in a random, a reset and the table's random test.
+Lint and elaboration cover five size sets. The three target tests run only in
+`make targets`, outside CI, because the isolation run alone takes minutes. A
+CI run (`.ci/run`) took 471 s on 8 cores.
+
 ## Results
 
 Cycle targets of the requirements, measured by `make targets` (seed 1,
