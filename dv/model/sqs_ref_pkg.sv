@@ -756,6 +756,7 @@ package sqs_ref_pkg;
     logic [11:0] adm_cq_size;
     bit seq_on;
     longint seq_cycle;
+    int seq_slack;
     bit seq_nssr;
     bit seq_flr;
     bit seq_en_after;
@@ -790,6 +791,8 @@ package sqs_ref_pkg;
     bit read_dec[NUM_ENG];
     longint qsc_rise[NUM_ENG];
     int id_open[NUM_ENG][int];
+    longint id_opened[NUM_ENG][int];
+    int id_fresh[NUM_ENG][int];
     longint id_closed[NUM_ENG][int];
     longint event_cycles[$];
 
@@ -900,6 +903,8 @@ package sqs_ref_pkg;
         read_dec[e] = 0;
         qsc_rise[e] = -1;
         id_open[e].delete();
+        id_opened[e].delete();
+        id_fresh[e].delete();
         id_closed[e].delete();
       end
       event_cycles.delete();
@@ -1730,6 +1735,16 @@ package sqs_ref_pkg;
                           old.dump()), 1);
         maybe_finish(old);
       end
+
+      // older commands with this tag and generation
+      begin
+        sqs_ref_cmd wrapped[$];
+        same_tag(tag, gen, wrapped);
+        foreach (wrapped[i])
+        if (!wrapped[i].covered && !wrapped[i].gone && wrapped[i].keep_settled())
+          maybe_finish(wrapped[i]);
+      end
+
       c = new(serial++, tag, gen, r.sqid, r.cid, r.epoch, r.aer, now);
       if (r.epoch != sq_epoch[r.sqid]) c.stale_cycle = sq_epoch_cycle[r.sqid];
       cur[tag] = c;
@@ -1775,23 +1790,27 @@ package sqs_ref_pkg;
 
     function void attach(sqs_ref_op op);
       if (op.owner == null || op.lenient) return;
+      if (op.owner.covered) begin
+        op.lenient = 1;
+        return;
+      end
       op.owner.add_op(op);
       check_overflow(op.owner);
     endfunction
 
     function void desc(int d, int tag, int gen, int sqid, int epoch, logic [DESC_W-1:0] payload);
       sqs_ref_op op = request(REQUEST_DESC, d, d, tag, gen, sqid, epoch);
+      bit other = 0;
+      bit every = 1;
       op.payload = payload;
-      if (!op.lenient && op.owner != null && sev(EV_PROTO_BIND) != SEV_LOG) begin
-        bit other = 0;
-        bit every = 1;
+      if (!op.lenient && op.owner != null) begin
         foreach (op.owner.states[i]) begin
           if (op.owner.states[i].engine >= 0 && op.owner.states[i].engine != d) other = 1;
           else every = 0;
         end
-        if (other) proto_event(op, EV_PROTO_BIND, every);
       end
       attach(op);
+      if (other) proto_event(op, EV_PROTO_BIND, every);
     endfunction
 
     // protocol events attributed to a tag: command severity aborts it, anything higher is fatal
@@ -1812,13 +1831,18 @@ package sqs_ref_pkg;
       sqs_ref_op op = request(REQUEST_DONE, PORT_DONE0 + d, d, tag, gen, 0, 0);
       op.flushed = flushed;
       op.err = err;
+      attach(op);
+
+      // A burst that starts or ends on the tap in the edge of the done report may or may not
+      // count as on the tap, so only a burst taken on an earlier edge and still open is certain.
       if (!op.lenient && op.owner != null) begin
         int e = d + 1;
-        if (id_open[e].exists(tag)) proto_event(op, EV_PROTO_DONE, 1);
-        else if (id_closed[e].exists(tag) && now - id_closed[e][tag] < 2)
+        if (open_before(e, tag) > 0) proto_event(op, EV_PROTO_DONE, 1);
+        else if (id_open[e].exists(tag)) proto_event(op, EV_PROTO_DONE, 0);
+        else if (id_closed[e].exists(tag) && id_closed[e][tag] == now)
           proto_event(op, EV_PROTO_DONE, 0);
       end
-      attach(op);
+
       if (err && !op.lenient && op.owner != null) begin
         if (sev(EV_DONE_ERR) == SEV_COMMAND) add_event_abort(op);
         else if (sev(EV_DONE_ERR) != SEV_LOG) maybe_fatal("DONE_ERR");
@@ -1961,10 +1985,19 @@ package sqs_ref_pkg;
       end
     endfunction
 
+    // A command that ended long ago can stay open while it might still owe a cancel, and its tag
+    // and generation come round again after 16 allocations. Outputs go to the newest match first.
+    function void same_tag(int tag, int gen, ref sqs_ref_cmd found[$]);
+      found.delete();
+      foreach (open_cmds[s])
+      if (open_cmds[s].tag == tag && open_cmds[s].gen == gen) found.push_front(open_cmds[s]);
+    endfunction
+
     function void rel(int tag, int gen, int cause);
-      foreach (open_cmds[s]) begin
-        sqs_ref_cmd c = open_cmds[s];
-        if (c.tag != tag || c.gen != gen) continue;
+      sqs_ref_cmd cands[$];
+      same_tag(tag, gen, cands);
+      foreach (cands[i]) begin
+        sqs_ref_cmd c = cands[i];
         if (c.covered) begin
           if (c.rel_seen == 0) begin
             c.rel_seen++;
@@ -1983,9 +2016,10 @@ package sqs_ref_pkg;
     endfunction
 
     function void cancel(int d, int tag, int gen);
-      foreach (open_cmds[s]) begin
-        sqs_ref_cmd c = open_cmds[s];
-        if (c.tag != tag || c.gen != gen) continue;
+      sqs_ref_cmd cands[$];
+      same_tag(tag, gen, cands);
+      foreach (cands[i]) begin
+        sqs_ref_cmd c = cands[i];
         if (c.covered) return;
         if (c.keep_cancel(d)) begin
           maybe_finish(c);
@@ -2056,6 +2090,7 @@ package sqs_ref_pkg;
       if (seq_on) return;
       seq_on = 1;
       seq_cycle = now;
+      seq_slack = flr ? 3 : 1;
       seq_released = 0;
       seq_end_pending = 0;
       foreach (stage_done[i]) stage_done[i] = 0;
@@ -2141,10 +2176,6 @@ package sqs_ref_pkg;
       if (lv.gfence != p.gfence) gf_change = now;
       if (lv.gack && !p.gack) gack_cycle = now;
       if (!lv.qctl_ready) qctl_stall++;
-
-      // flr request, taken through a synchronizer
-      if (lv.flr_req && !p.flr_req && !flr_hold) start_seq(0, 1, "FLR");
-      if (!lv.flr_req && p.flr_req) flr_drop_cycle = now;
 
       // global fence
       if (lv.gfence && !p.gfence && !(seq_on || shn != 0 || fatal_maybe || fatal_definite))
@@ -2262,6 +2293,10 @@ package sqs_ref_pkg;
         ready = 0;
       end
 
+      // flr request, taken through a synchronizer
+      if (lv.flr_req && !p.flr_req && !flr_hold) start_seq(0, 1, "FLR");
+      if (!lv.flr_req && p.flr_req) flr_drop_cycle = now;
+
       last = lv;
     endfunction
 
@@ -2287,6 +2322,11 @@ package sqs_ref_pkg;
       if (!p.qsc_ack[e] && !overdue)
         error($sformatf("engine %0d reset before its quiesce acknowledge", e));
       if (!seq_on) return;
+
+      // An engine reset asked by firmware and raised in the edge that starts the sequence was
+      // decided before the sequence, and the sequence takes it over as it stands.
+      if (engine_reset_asked(e) && now - seq_cycle <= seq_slack) return;
+
       for (int s = 0; s < st; s++)
       if (!stage_done[s]) error($sformatf("engine %0d reset before stage %0d finished its reset", e, s));
       for (int f = 0; f < NUM_ENG; f++)
@@ -2328,6 +2368,20 @@ package sqs_ref_pkg;
       outstanding[e]++;
       if (id_open[e].exists(id)) id_open[e][id]++;
       else id_open[e][id] = 1;
+      if (id_opened[e].exists(id) && id_opened[e][id] == now) id_fresh[e][id]++;
+      else begin
+        id_opened[e][id] = now;
+        id_fresh[e][id] = 1;
+      end
+    endfunction
+
+    // bursts of an ID that were on the tap before this edge
+    function int open_before(int e, int id);
+      int n;
+      if (!id_open[e].exists(id)) return 0;
+      n = id_open[e][id];
+      if (id_opened[e][id] == now) n -= id_fresh[e][id];
+      return n;
     endfunction
 
     function void close_id(int e, int id);

@@ -60,7 +60,11 @@ package sqs_sb_pkg;
       taps();
       requests(lv);
       answers();
+
+      // The outputs seen here were set at the last edge, so they are checked before a host
+      // write or parity flag of this edge can start a controller reset or a fatal event.
       model.levels(lv);
+      host(lv);
       model.tick(lv);
     endfunction
 
@@ -116,6 +120,9 @@ package sqs_sb_pkg;
       if (vif.i_apb_psel && vif.i_apb_penable && vif.o_apb_pready)
         model.apb(vif.i_apb_pwrite, vif.i_apb_paddr, vif.i_apb_pwdata, vif.i_apb_pstrb,
                   vif.o_apb_prdata, vif.o_apb_pslverr, lv);
+    endfunction
+
+    function void host(sqs_ref_levels_t lv);
       if (vif.i_hreg_valid && vif.o_hreg_ready) model.hreg(int'(vif.i_hreg_addr), vif.i_hreg_data);
       for (int i = 0; i < NUM_PAR; i++) if (vif.i_par_err[i] && !par_last[i]) model.parity(i);
       par_last = vif.i_par_err;
