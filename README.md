@@ -116,9 +116,6 @@ each list without skipping or repeating a tag ([formal/README.rst](formal/README
 
 ## Known issues
 
-- `eru_event_proto_classes` fails on two false alarms of the reference model,
-  which rejects a done report forwarded just before silent mode starts. The
-  test's own checks of the three protocol event classes pass.
 - At 4,096 tags, 128 queues and 8 engines per direction the path from a
   request input through the main-lane arbiter to the live-value table read of
   `sqs_tag` has about 30 ps of margin in synthesis and has been seen to miss by
