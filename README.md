@@ -71,7 +71,7 @@ make mutants   # the deliberate one-line faults of dv/mutants/mutants.tsv
 `make test SEED=7 NUM_TAGS=64` repeats a random run exactly, and `make test
 TEST=name` runs one test. The tools that run each step, and their versions, are
 listed in [tools/README.rst](tools/README.rst). CI runs `.ci/run`, which calls
-`make lint elab formal test`.
+`make lint elab formal test` and the mutants that are killed.
 
 ## Tests
 
@@ -120,7 +120,14 @@ each list without skipping or repeating a tag ([formal/README.rst](formal/README
   request input through the main-lane arbiter to the live-value table read of
   `sqs_tag` has about 30 ps of margin in synthesis and has been seen to miss by
   33 ps after unrelated changes.
-- Line and branch coverage is not measured yet, the mutant runs are not part
-  of CI, and no layout (`make pnr`) has been run.
+- Ten of the 30 mutants survive their tests (m05, m11, m14, m17, m18, m19,
+  m22, m23, m27, m28 of `dv/mutants/mutants.tsv`). They have neither a new
+  test nor an equivalence proof yet, so CI runs only the 20 that are killed.
+- An engine reset request can rise one cycle after a controller reset has
+  started, when RESET_ENGINE and NSSR or FLR meet, before the fetch stage has
+  been reset (`eru_reset_nssr` at seed 29 with 64 tags, 1 queue and 1 engine
+  per direction). No burst is cut, but the reset order is broken.
+- Line and branch coverage is not measured yet, and no layout (`make pnr`) has
+  been run.
 - The top-level test list takes about 5 minutes on 8 cores and about 20 on 2,
   beyond the 10 minutes aimed at for CI.
