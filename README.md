@@ -104,10 +104,17 @@ bursts and a CQ post engine that takes one completion per cycle:
 | the same with no bursts in flight | 600 cycles | 398 cycles |
 | completions of 56 queues while 8 are deleted and recreated, against a baseline, 200,000 cycles | within 3% | 0.0% |
 
-Synthesis on ASAP7 (slow corner, 1.875 ns), measured by `make synth` at the
-default sizes: the clock is met with 8 ps of slack predicted after layout
-repair, in 24,866.5 um2 with 144,422 cells and 22 fakeregfile_128x64 macros.
-The other shipped sizes are in [syn/README.rst](syn/README.rst).
+Synthesis on ASAP7 (slow corner, 1.875 ns), measured by `make synth` on the
+RTL of this release:
+
+| sizes (tags/queues/engines) | slack after layout repair (estimate) | area | cells | macros |
+| --- | --- | --- | --- | --- |
+| 1024/64/4 (`make synth`) | 16 ps | 24,901.3 um2 | 144,746 | 22 |
+| 4096/128/8 (`make synth NUM_TAGS=4096 NUM_IOQ=128 NUM_DMA=8`) | 10 ps | 76,708.8 um2 | 311,427 | 137 |
+
+The other shipped sizes were measured on an earlier revision of the RTL and
+are in [syn/README.rst](syn/README.rst). Synthesis trades spare time for area,
+so a met clock shows a small slack.
 
 `make formal` proves, unbounded by k-induction at 4 tags, 2 queues and 2 data
 engines, that the in-flight table keeps its per-queue lists consistent, ends
@@ -118,8 +125,8 @@ each list without skipping or repeating a tag ([formal/README.rst](formal/README
 
 - At 4,096 tags, 128 queues and 8 engines per direction the path from a
   request input through the main-lane arbiter to the live-value table read of
-  `sqs_tag` has about 30 ps of margin in synthesis and has been seen to miss by
-  33 ps after unrelated changes.
+  `sqs_tag` has little margin in synthesis and has been seen to miss by 33 ps
+  on an earlier revision.
 - Ten of the 30 mutants survive their tests (m05, m11, m14, m17, m18, m19,
   m22, m23, m27, m28 of `dv/mutants/mutants.tsv`). They have neither a new
   test nor an equivalence proof yet, so CI runs only the 20 that are killed.
