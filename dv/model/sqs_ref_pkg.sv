@@ -2178,7 +2178,7 @@ package sqs_ref_pkg;
       if (!lv.qctl_ready) qctl_stall++;
 
       // global fence
-      if (lv.gfence && !p.gfence && !(seq_on || shn != 0 || fatal_maybe || fatal_definite))
+      if (lv.gfence && !p.gfence && !(seq_on || shn != 0 || fatal_maybe || fatal_definite || qsc_overdue(lv)))
         error("o_gfence rose with no shutdown, reset or fatal event");
       if (!lv.gfence && p.gfence && !(en_pending || ready))
         error("o_gfence fell although the controller was not enabled");

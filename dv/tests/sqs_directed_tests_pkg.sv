@@ -11,6 +11,7 @@ package sqs_directed_tests_pkg;
   `include "sqs_test_targets.svh"
   `include "sqs_test_events.svh"
   `include "sqs_test_registers.svh"
+  `include "sqs_test_recovery.svh"
 
   function automatic sqs_test create_directed_test(string name);
     sqs_test test = create_teardown_test(name);
@@ -22,6 +23,9 @@ package sqs_directed_tests_pkg;
     end
     if (test == null) begin
       test = create_registers_test(name);
+    end
+    if (test == null) begin
+      test = create_recovery_test(name);
     end
     return test;
   endfunction
