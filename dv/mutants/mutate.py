@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+import tempfile
 
 TABLE = "dv/mutants/mutants.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
@@ -135,19 +136,33 @@ def draw(args):
     print(f"{added} rows added for {args.unit}")
 
 
+EQUIVALENT = "equivalent:"
+WAIVED = "waived:"
+MAX_WAIVED = 2
+
+
 def run(args):
-    rows = [row for row in read_table() if not args.id or row["id"] in args.id]
+    table = read_table()
+    waived = [row["id"] for row in table if row["test"].startswith(WAIVED)]
+    if len(waived) > MAX_WAIVED:
+        sys.exit(f"{len(waived)} rows waived, at most {MAX_WAIVED} allowed: {' '.join(waived)}")
+    rows = [row for row in table if not args.id or row["id"] in args.id]
     if not rows:
         sys.exit("no mutant selected")
+    for row in rows:
+        if row["test"].startswith(WAIVED):
+            print(f"WAIVED {row['id']}: {row['test'][len(WAIVED):].strip()}", flush=True)
+    checked = [row for row in rows if not row["test"].startswith(WAIVED)]
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, args), rows))
+        outcomes = list(pool.map(lambda row: run_one(row, args), checked))
     survivors = [row_id for row_id, killed in outcomes if not killed]
-    print(f"{len(rows) - len(survivors)} passed, {len(survivors)} failed")
+    skipped = len(rows) - len(checked)
+    print(f"{len(checked) - len(survivors)} passed, {len(survivors)} failed"
+          + (f", {skipped} skipped" if skipped else ""))
     return 1 if survivors else 0
 
 
-def run_one(row, args):
-    copy = os.path.join("build/mutants", row["id"])
+def apply(row, copy):
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git"))
     target = os.path.join(copy, row["file"])
@@ -159,12 +174,21 @@ def run_one(row, args):
         matches = [index for index, line in enumerate(text) if line.strip() == row["old"]]
         number = matches[0] if len(matches) == 1 else -1
     if number < 0:
-        print(f"GONE {row['id']}: {row['file']} no longer holds the drawn line", flush=True)
-        return row["id"], False
+        return False
     indent = text[number][: len(text[number]) - len(text[number].lstrip())]
     text[number] = indent + row["new"] + "\n"
     with open(target, "w", encoding="utf-8") as handle:
         handle.writelines(text)
+    return True
+
+
+def run_one(row, args):
+    copy = os.path.join("build/mutants", row["id"])
+    if not apply(row, copy):
+        print(f"GONE {row['id']}: {row['file']} no longer holds the drawn line", flush=True)
+        return row["id"], False
+    if row["test"].startswith(EQUIVALENT):
+        return prove(row, copy)
     result = subprocess.run(["make", "-s", "test", f"TEST={row['test']}", f"SEED={args.seed}", "JOBS=1"],
                             cwd=copy, capture_output=True, text=True)
     with open(os.path.join(copy, "mutant.log"), "w", encoding="utf-8") as handle:
@@ -176,6 +200,23 @@ def run_one(row, args):
         print(f"KILLED {row['id']} ({row['test']})", flush=True)
         return row["id"], True
     print(f"ERROR {row['id']}: the run did not end in a test failure, see {copy}/mutant.log", flush=True)
+    return row["id"], False
+
+
+# The proof script reads the true design from rtl/ and the mutant from its copy,
+# both relative to the top of the tree, so it runs from here.
+def prove(row, copy):
+    script = row["test"][len(EQUIVALENT):].strip()
+    workdir = os.path.join(copy, "eqy")
+    environment = dict(os.environ, TMPDIR=tempfile.gettempdir())
+    result = subprocess.run(["eqy", "-f", "-j", "1", "-d", workdir, script],
+                            capture_output=True, text=True, env=environment)
+    with open(os.path.join(copy, "mutant.log"), "w", encoding="utf-8") as handle:
+        handle.write(result.stdout + result.stderr)
+    if result.returncode == 0 and re.search(r"DONE \(PASS", result.stdout + result.stderr):
+        print(f"EQUIVALENT {row['id']} ({script})", flush=True)
+        return row["id"], True
+    print(f"NOT PROVED {row['id']} ({script}), see {copy}/mutant.log", flush=True)
     return row["id"], False
 
 
