@@ -145,3 +145,17 @@ targets:
 # deliberate one-line faults of dv/mutants/mutants.tsv, each run on a copy of the tree
 mutants:
 	@python3 dv/mutants/mutate.py run $(MUTANT) --seed $(SEED) --jobs $(JOBS)
+
+# line and branch coverage of the RTL, measured in Verilator; the tests at the
+# default sizes reach all that the whole list reaches, and COV_SIZES= runs them all
+COV_MIN ?= 90
+COV_SIZES ?= $(NUM_TAGS):$(NUM_IOQ):$(NUM_DMA)
+COV_SKIP ?=
+
+.PHONY: coverage
+
+coverage:
+	@python3 dv/coverage.py --list $(TESTS_LIST) --rtl $(RTL_F) --waivers rtl/lint/coverage.vlt \
+	  --out $(BUILD)/cov --seed $(SEED) --jobs $(JOBS) --min $(COV_MIN) \
+	  --sizes $(NUM_TAGS) $(NUM_IOQ) $(NUM_DMA) $(addprefix --only-sizes ,$(COV_SIZES)) \
+	  $(addprefix --test ,$(TEST)) $(addprefix --skip ,$(COV_SKIP))

@@ -1,0 +1,193 @@
+Coverage
+========
+
+Line and branch coverage of the RTL is measured in Verilator, which runs the
+same testbenches as the project simulator. ``make coverage`` builds and runs
+the tests of the test list with coverage on, merges what they reached and fails
+when the RTL's line or branch coverage is below 90 %, when a build or a test
+fails, or when an exclusion no longer holds.
+
+Measurement
+-----------
+
+The runner (``dv/coverage.py``) groups the tests of ``dv/tests.list`` by top,
+sources and defines (the size variables and ``-D`` options) and builds each
+group once with ``verilator --binary --timing --assert --coverage-line
+--coverage-user``. Tests that differ only in plusargs share a build. Every test
+runs with its own plusargs and ``+seed``, and passes when it exits with status
+0, prints its ``PASS`` line and writes its coverage file. The files of the
+passing tests are merged with ``verilator_coverage``, which also writes
+annotated sources.
+
+The measured RTL is every file in ``rtl/sqs_eru.f``, the common pieces
+included. The macro model in ``rtl/sqs_model.f`` and the testbenches are not
+measured. Figures are kept per source file: a line or a branch counts as
+covered when any instance, parameter set or size configuration reached it.
+
+========= =====================================================================
+measure   counted item
+========= =====================================================================
+line      a source line holding a statement, covered when the block that
+          holds it has run
+branch    one arm of an ``if``, ``else``, ``else if``, ``case`` item or ``?:``
+          operator, covered when taken
+========= =====================================================================
+
+Verilator files the arms of ``else if`` chains and ``case`` items as line
+points, so the runner tells branches by the kind of each point rather than by
+Verilator's own line and branch totals, which leave those arms out.
+
+Code between ```ifndef SYNTHESIS`` and its ```endif`` holds the assertions and
+the counters they use. It is not design logic and is left out of the figures.
+Toggle, expression and FSM coverage are not measured.
+
+A test marked ``known_issue`` in the test list is run, and its failure is
+reported without failing the target, as in ``make test``. Its coverage is
+missing from the figures while it fails.
+
+The ``random_init`` option of the test list starts one module from random
+values in the project simulator. Verilator can only start the whole model from
+random values, the testbench included, and both testbenches require their own
+signals to start at zero. These tests therefore run from zero in the coverage
+run, on their own seeds.
+
+Verilator draws other random numbers than the project simulator for the same
+seed, so a random test takes a different path in each. A directed test must
+therefore reach its scenario by waiting for it, not by counting on the path
+that one simulator takes.
+
+Running
+-------
+
+By default ``make coverage`` runs the tests at the default sizes. They reach
+every line and branch that the whole list reaches, at a fraction of the cost,
+because every other size needs a build of its own. The variables are:
+
+============= ============ ====================================================
+variable      default      meaning
+============= ============ ====================================================
+``COV_SIZES`` default      sizes to run, as ``TAGS:IOQ:DMA``; empty runs every
+              sizes        test of the list
+``COV_SKIP``               tests left out, by name or pattern (``fifo_*``)
+``COV_MIN``   90           required line and branch coverage, in percent
+``TEST``                   run only these tests
+``SEED``      1            seed of every test
+``JOBS``      ``nproc``    parallel compile jobs and tests
+============= ============ ====================================================
+
+The size variables set the sizes of tests that name none, as in ``make test``.
+The results are written to ``build/cov``:
+
+==================== ==========================================================
+file                 contents
+==================== ==========================================================
+``summary.txt``      lines and branches per file, per unit and in total,
+                     exclusions and cover points
+``uncovered.txt``    every line range and branch not reached, with its source
+``annotated/``       the sources annotated with their counts
+``merged.dat``       the merged coverage data
+``run/NAME/``        log and coverage data of each test
+``build/NAME/``      each Verilator build and its log
+==================== ==========================================================
+
+Builds are kept in ``build/cov/build`` between runs, so a second run recompiles
+only what has changed. ``python3 dv/coverage.py --report-only --rank`` reports
+the last run again and writes ``rank.txt``, which orders the tests by the lines
+and branches each adds to those before it. The runner also fails when an RTL
+file changed after the tests were built, because the line numbers would then
+no longer match.
+
+Exclusions
+----------
+
+Exclusions are kept in ``rtl/lint/coverage.vlt`` in the form of Verilator's
+control files, one ``coverage_off -file "*/NAME.sv" -lines FIRST-LAST`` per
+exclusion, with its reason in the comment lines directly above. An exclusion
+removes the lines in its range and every coverage point whose lines all lie in
+it. The runner applies the file to the merged results instead of passing it to
+Verilator, so that it can check it: an exclusion that matches no coverage
+point, or whose lines were reached by a test, fails the target. The ranges are
+line numbers and must follow every edit of their file.
+
+Only code that no test can reach is excluded:
+
+====================== ======================= ================================
+file                   code                    reason
+====================== ======================= ================================
+``sqs_dmq.sv``         ``default`` of the      the two-bit states use all four
+                       sequence and single     codes
+                       reset state cases
+``sqs_tag.sv``         ``default`` of the      the register is loaded only with
+                       lane kind case          the five named kinds
+``sqs_tdn.sv``         ``default`` of the      the register is loaded only with
+                       head state case         its ten named states
+``sqs_tdn_slot.sv``    ``default`` of the      the register is loaded only with
+                       slot state case         its eleven named states
+``sqs_evt_qwdg.sv``    saturation of the age   reached only after 2\ :sup:`32`
+                       count                   cycles without a completion, and
+                                               the age is kept in a RAM that a
+                                               test cannot preset
+====================== ======================= ================================
+
+Results
+-------
+
+The figures below were measured by ``make coverage`` at the default sizes
+(81 tests, seed 1). ``make coverage COV_SIZES=`` (the whole list, 112 tests)
+reached exactly the same lines and branches.
+
+========== ===================== =====================
+unit       lines                 branches
+========== ===================== =====================
+sqs_tag    100.0 % (496 of 496)  100.0 % (165 of 165)
+sqs_qctx   100.0 % (127 of 127)  100.0 % (38 of 38)
+sqs_tdn    98.4 % (374 of 380)   94.4 % (167 of 177)
+sqs_dmq    98.2 % (269 of 274)   96.2 % (76 of 79)
+sqs_rst    97.4 % (228 of 234)   96.4 % (81 of 84)
+sqs_evt    100.0 % (374 of 374)  97.7 % (86 of 88)
+sqs_csr    100.0 % (136 of 136)  100.0 % (63 of 63)
+common     100.0 % (123 of 123)  100.0 % (53 of 53)
+total      99.2 % (2127 of 2144) 97.6 % (729 of 747)
+========== ===================== =====================
+
+The top (``sqs_eru``) holds only instances and connections and has no coverage
+points. Three tests of the list failed in that run and are not in the figures:
+``eru_delete_half_fetch``, ``eru_register_first_cycle`` and
+``eru_reset_engine_timeout``. The target therefore failed, although the figures
+are above 90 %.
+
+On 8 cores ``make coverage`` took 4 minutes and 29 CPU-minutes from empty
+build folders, of which 8 went to simulation and the rest to compiling. From
+the CPU time, 2 cores need about 15 minutes. The whole list took 13 minutes
+and 83 CPU-minutes on 8 cores, most of it in the build at 4,096 tags. A rerun
+with the builds kept and the sources unchanged took under 2 minutes. The unit
+tests of the common pieces other than ``reg_slice`` and ``ram_1r1w_flop`` add
+nothing to the figures, and where time is short ``COV_SKIP='fifo_* rr_arb_*
+sync_* ram_2w1r_* ram_1r1w_short ram_1r1w_folded ram_1r1w_tiled'`` leaves out
+their 13 builds.
+
+The code that no test reached is reachable through the ports and waits for
+tests:
+
+========== ===========================================================
+unit       unreached
+========== ===========================================================
+sqs_dmq    quiesce timer borrow from its upper half (QSC_TIMEOUT of
+           65,536 or more), quiesce timeout of a single engine reset
+           (RESET_ENGINE on a stuck engine), an AR and an AW with one
+           new ID in the same cycle on one tap
+sqs_evt    DECERR on a read response, abort output held by the table
+sqs_rst    controller-fatal event while disabled and in the enabling
+           cycle, abrupt shutdown during a normal shutdown
+sqs_tdn    command taken during a controller reset, op codes without a
+           command (NOP, QUEUE_FAULT, 8 to 15), decisions that wait for
+           the queue-control output, a slot, the reset unit or their
+           turn, queue fault whose pending bit was cleared
+========== ===========================================================
+
+Cover points
+------------
+
+The runner counts every ``cover property`` and covergroup bin that Verilator
+reports, and lists those not hit, without failing the target. At present
+neither testbench holds any.

@@ -1,0 +1,21 @@
+`verilator_config
+
+// coverage exclusions, each with its reason on the lines above. The ranges are
+// line numbers and must be moved with every edit of their file.
+
+// the two-bit sequence and single-reset states use all four codes, so the
+// default arms of their cases are never taken
+coverage_off -file "*/sqs_dmq.sv" -lines 295
+coverage_off -file "*/sqs_dmq.sv" -lines 345
+
+// the lane kind register is loaded only with the five named kinds
+coverage_off -file "*/sqs_tag.sv" -lines 794-795
+
+// the head and slot state registers are loaded only with their named states
+coverage_off -file "*/sqs_tdn.sv" -lines 427
+coverage_off -file "*/sqs_tdn_slot.sv" -lines 169
+
+// The 32-bit age of a queue saturates only after 2^32 cycles without a
+// completion, which no simulation reaches. The age is kept in a RAM, so a
+// test cannot preset it either.
+coverage_off -file "*/sqs_evt_qwdg.sv" -lines 129-130
