@@ -324,7 +324,10 @@ and the last R beat or the B response not yet taken) and no open write burst
 Engine reset is four-phase too. ``o_erst_req`` is raised only on a drained
 engine. The engine returns to its reset state, raises ``i_erst_done`` and
 holds it while the request is high. When the block lowers ``o_erst_req`` and
-``o_qsc_req`` the engine lowers both acknowledges and runs again.
+``o_qsc_req`` the engine lowers both acknowledges and runs again. When the
+block lowers ``o_erst_req`` alone, the engine lowers ``i_erst_done``, keeps
+``i_qsc_ack`` high and stays quiesced. A request that has fallen rises again
+only after the engine has lowered the matching acknowledge.
 
 The block assumes that the R beats of different bursts are not interleaved on
 one engine's port.
@@ -647,6 +650,22 @@ its lowest-numbered engine that has not drained. The event is always
 controller-fatal. The stuck stage is then reset without its quiesce
 acknowledge, but only once its tap shows no outstanding and no open burst,
 so that no AXI transaction is cut. CSTS.RDY stays set until then.
+
+A single-engine reset (RESET_ENGINE) never breaks this order. In every one
+of its phases (taken in the same cycle as the start of the sequence,
+draining, in reset, or releasing) the sequence takes over from it at step 1:
+
+* the single reset is abandoned and its command ends FLUSHED;
+* its engine's ``o_erst_req``, if high, falls in the cycle after the sequence
+  starts, while its ``o_qsc_req`` stays high with every other one;
+* the engine is reset again in the turn of its stage, and its reset request
+  rises only after the engine has lowered ``i_erst_done`` from the abandoned
+  reset, so a done left high from that reset never counts for the stage.
+
+An abrupt shutdown or a controller-fatal event raises every quiesce request
+but resets no engine. A single-engine reset running then stays in its phase,
+with its requests held, until a controller reset takes over from it as above.
+A normal shutdown leaves a single-engine reset to run to its end.
 
 Shutdown
 ~~~~~~~~
