@@ -15,3 +15,15 @@ SYNTH_CMD = gatesyn --run-record $(BUILD)/synth/synth.run.json tools/synth.tcl
 SYNTH_REPORT = python3 tools/synth_report.py
 
 TOOL_VERSIONS = for tool in $(FLOW_TOOLS); do $$tool --version | grep -v '^generated-by'; done
+
+# layout: the stock flow of OpenROAD-flow-scripts, with laypnr in place of
+# openroad; layout_rc.tcl has the port delays follow the clock tree
+LAYOUT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	OPENROAD_EXE=$(shell command -v laypnr) LAYER_PARASITICS_FILE=$(abspath tools/layout_rc.tcl)
+
+# equivalence of a routed netlist with its RTL
+EQUIV_CMD = tools/equiv.sh
+
+# gate-level simulation: the cell models carry timing checks that the netlist,
+# which has no delays annotated, would only trip
+SIM_GATE_OPTIONS = -nospecify

@@ -46,7 +46,12 @@ set_layout_estimate -figures {pin_trees 4}
 set_thread_count $::env(SYNTH_THREADS)
 read_sdc $::env(SYNTH_SDC)
 
-synthesize
+# the inner stages guide the equivalence check of a layout
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 write_netlist $out/$top.v
 
 # reports
