@@ -47,6 +47,7 @@ SYNTH_TOP ?= sqs_eru
 SYNTH_F ?= $(RTL_F)
 SYNTH_PARAMS ?=
 SYNTH_SDC ?= syn/sqs_eru.sdc
+SYNTH_STAGES ?=
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
 WC_LIBS = \
@@ -107,7 +108,7 @@ synth:
 	@echo "synth $(SYNTH_TOP) $(SYNTH_PARAMS)"
 	@SYNTH_TOP=$(SYNTH_TOP) SYNTH_LIST=$(SYNTH_F) SYNTH_PARAMS='$(SYNTH_PARAMS)' \
 	  SYNTH_DEFINES='$(patsubst -D%,%,$(SIZE_DEFINES))' SYNTH_LIBS='$(WC_LIBS) $(MACRO_LIBS)' \
-	  SYNTH_SDC=$(SYNTH_SDC) SYNTH_OUT=$(BUILD)/synth SYNTH_THREADS=$(JOBS) \
+	  SYNTH_SDC=$(SYNTH_SDC) SYNTH_OUT=$(BUILD)/synth SYNTH_THREADS=$(JOBS) SYNTH_STAGES=$(SYNTH_STAGES) \
 	  $(SYNTH_CMD) > $(BUILD)/synth/synth.log 2>&1 || { tail -20 $(BUILD)/synth/synth.log; exit 1; }
 	@$(SYNTH_REPORT) $(BUILD)/synth $(MACROS)
 
@@ -159,3 +160,76 @@ coverage:
 	  --out $(BUILD)/cov --seed $(SEED) --jobs $(JOBS) --min $(COV_MIN) \
 	  --sizes $(NUM_TAGS) $(NUM_IOQ) $(NUM_DMA) $(addprefix --only-sizes ,$(COV_SIZES)) \
 	  $(addprefix --test ,$(TEST)) $(addprefix --skip ,$(COV_SKIP))
+
+# layout unit by unit from the netlist of synthesis, then the reports and the
+# equivalence of the routed netlist with the RTL; a unit that alone passes
+# 40,000 cells at the default sizes runs at the sizes given here
+PNR_UNITS ?= sqs_rst sqs_csr sqs_tdn sqs_qctx sqs_evt sqs_dmq sqs_tag
+PNR_SIZE_sqs_tag ?= 1024:32:4
+PNR_SIZE_sqs_dmq ?= 1024:64:3
+PNR_CORES ?= 3
+PNR_SDC := syn/unit.sdc
+PNR_OUT = $(abspath $(BUILD))/pnr
+PNR_SIZE = $(or $(PNR_SIZE_$*),$(NUM_TAGS):$(NUM_IOQ):$(NUM_DMA))
+PNR_RESULTS = $(PNR_OUT)/$*/flow/results/asap7/$*/base
+
+.PHONY: pnr equiv
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+equiv: $(addprefix equiv-,$(PNR_UNITS))
+
+pnr-%:
+	@$(MAKE) --no-print-directory layout-$*
+	@$(MAKE) --no-print-directory equiv-$* || true
+	@python3 syn/layout_report.py $(PNR_OUT)/$* $* --size $(PNR_SIZE)
+
+layout-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(PNR_OUT)/$*/stages
+	@set -e; set -- $$(echo $(PNR_SIZE) | tr : ' '); echo "pnr $* at $(PNR_SIZE)"; \
+	  $(MAKE) --no-print-directory synth SYNTH_TOP=$* SYNTH_SDC=$(PNR_SDC) BUILD=$(PNR_OUT)/$* \
+	    NUM_TAGS=$$1 NUM_IOQ=$$2 NUM_DMA=$$3 JOBS=$(PNR_CORES) SYNTH_STAGES=$(PNR_OUT)/$*/stages
+	@rm -rf $(PNR_OUT)/$*/flow $(PNR_OUT)/$*/layout.seconds
+	@mkdir -p $(PNR_RESULTS)
+	@cp $(PNR_OUT)/$*/synth/$*.v $(PNR_RESULTS)/1_2_yosys.v
+	@cp $(PNR_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+	@start=$$(date +%s); \
+	  $(LAYOUT_FLOW) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_OUT)/$*/flow DESIGN_NAME=$* \
+	    SYNTH_NETLIST_FILES=$(PNR_OUT)/$*/synth/$*.v NUM_CORES=$(PNR_CORES) \
+	    -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish \
+	    > $(PNR_OUT)/$*/layout.log 2>&1 || { tail -20 $(PNR_OUT)/$*/layout.log; exit 1; }; \
+	  echo $$(( $$(date +%s) - start )) > $(PNR_OUT)/$*/layout.seconds
+
+equiv-%:
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "equiv: no routed netlist of $*"; exit 1; }
+	@set -- $$(echo $(PNR_SIZE) | tr : ' '); mkdir -p $(PNR_OUT)/$*/equiv; start=$$(date +%s); \
+	  EQUIV_OUT=$(PNR_OUT)/$*/equiv EQUIV_TOP=$* EQUIV_NETLIST=$(PNR_RESULTS)/6_final.v \
+	  EQUIV_STAGES=$(PNR_OUT)/$*/stages EQUIV_LIST=$(RTL_F) EQUIV_BOXES="$(MACROS)" EQUIV_LIBS="$(WC_LIBS)" \
+	  EQUIV_DEFINES="SQS_NUM_TAGS=$$1 SQS_NUM_IOQ=$$2 SQS_NUM_DMA=$$3" $(EQUIV_CMD); status=$$?; \
+	  echo $$status > $(PNR_OUT)/$*/equiv/status; \
+	  echo $$(( $$(date +%s) - start )) > $(PNR_OUT)/$*/equiv/seconds; exit $$status
+
+# gate-level runs of the netlist of make synth: one top-level test, and a start
+# from unknown values that must leave reset with every control output known
+GLS_NETLIST ?= $(BUILD)/synth/$(SYNTH_TOP).v
+GLS_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GLS_TIMEOUT ?= 7200
+
+.PHONY: gls
+
+gls:
+	@test -f $(GLS_NETLIST) || { echo "gls: $(GLS_NETLIST) not found, run make synth first"; exit 1; }
+	@newer=$$(find rtl -name '*.sv' -newer $(GLS_NETLIST) | head -1); \
+	  test -z "$$newer" || { echo "gls: $$newer is newer than $(GLS_NETLIST), run make synth first"; exit 1; }
+	@test -n "$(wildcard $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v)" || { echo "gls: no cell models"; exit 1; }
+	@mkdir -p $(BUILD)/gls
+	@printf '%s\n' $(abspath $(GLS_MODELS) $(GLS_NETLIST)) $(abspath rtl/model/fakeregfile_128x64.sv) \
+	  > $(BUILD)/gls/netlist.f
+	@printf '%s\n' \
+	  "gls_traffic tb $(BUILD)/gls/netlist.f,dv/tb/tb.f +TEST=traffic" \
+	  "gls_reset_x tb_gls_reset $(BUILD)/gls/netlist.f,rtl/sqs_pkg.sv,dv/gls/tb_gls_reset.sv" \
+	  > $(BUILD)/gls/gls.list
+	@SIM_RUN='$(SIM_RUN) $(SIM_GATE_OPTIONS)' python3 dv/run_tests.py --list $(BUILD)/gls/gls.list \
+	  --out $(BUILD)/gls --seed $(SEED) --jobs $(JOBS) --timeout $(GLS_TIMEOUT) \
+	  --sizes $(NUM_TAGS) $(NUM_IOQ) $(NUM_DMA) $(addprefix --test ,$(TEST))
