@@ -7,7 +7,11 @@ export SDC_FILE = $(dir $(DESIGN_CONFIG))unit.sdc
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# The 210 signal pins of the register file sit on M4 along one long edge,
+# 0.144 um apart. Keep 8 um beside each macro so that they can escape, because
+# at 2 um the router stalled near 1,600 spacing violations at the macro edges.
+export MACRO_PLACE_HALO = 8 2
 
 # setup at the slow corner, hold at both
 export CORNER = WC
@@ -16,7 +20,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
+ifeq ($(DESIGN_NAME),sqs_tag)
+export CORE_UTILIZATION ?= 45
+else
 export CORE_UTILIZATION ?= 50
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60

@@ -63,6 +63,8 @@ make lint      # Verilator -Wall and slang on every shipped build
 make test      # every test of dv/tests.list; SEED, NUM_TAGS, NUM_IOQ, NUM_DMA
 make elab      # no latch, loop, undriven or multiply driven net
 make synth     # ASAP7 synthesis at 1.875 ns
+make gls       # gate-level runs of the netlist of make synth
+make pnr       # layout, timing and equivalence of each unit (syn/README.rst)
 make formal    # proofs of the in-flight table at 4 tags and 2 queues
 make targets   # the three cycle targets of the requirements
 make mutants   # the deliberate one-line faults of dv/mutants/mutants.tsv
