@@ -2,6 +2,7 @@ RTL_F ?= rtl/sqs_eru.f
 COMMON_F := rtl/sqs_common.f
 MODEL_F := rtl/sqs_model.f
 TESTS_LIST := dv/tests.list
+TARGETS_LIST := dv/targets.list
 BUILD := build
 
 SEED ?= 1
@@ -83,7 +84,7 @@ test:
 	@mkdir -p $(BUILD)/test
 	@SIM_RUN='$(SIM_RUN)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' python3 dv/run_tests.py \
 	  --list $(TESTS_LIST) --out $(BUILD)/test --seed $(SEED) --jobs $(JOBS) \
-	  --sizes $(NUM_TAGS) $(NUM_IOQ) $(NUM_DMA) $(addprefix --test ,$(TEST))
+	  --sizes $(NUM_TAGS) $(NUM_IOQ) $(NUM_DMA) --targets $(TARGETS_LIST) $(addprefix --test ,$(TEST))
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -132,15 +133,13 @@ versions:
 clean:
 	rm -rf $(BUILD)
 
-# cycle targets of the requirements; each test prints its FIGURE line
+# only the tests that measure the figures of dv/targets.list, which make test runs too
 .PHONY: targets mutants
 
+TARGET_TESTS = $(sort $(shell sed 's/\#.*//' $(TARGETS_LIST) | awk 'NF { print $$1 }'))
+
 targets:
-	@mkdir -p $(BUILD)/targets
-	@SIM_RUN='$(SIM_RUN)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' python3 dv/run_tests.py \
-	  --list dv/targets.list --out $(BUILD)/targets --seed $(SEED) --jobs $(JOBS) \
-	  --sizes $(NUM_TAGS) $(NUM_IOQ) $(NUM_DMA) $(addprefix --test ,$(TEST)); status=$$?; \
-	  grep -h "^FIGURE" $(BUILD)/targets/*/sim.log; exit $$status
+	@$(MAKE) --no-print-directory test TEST="$(TARGET_TESTS)"
 
 # deliberate one-line faults of dv/mutants/mutants.tsv, each run on a copy of the tree
 mutants:

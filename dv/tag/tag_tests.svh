@@ -1067,6 +1067,9 @@ class tag_rate_test extends tag_test;
     $display(
         "throughput: %0d inserts and %0d unlinks in %0d cycles (%0.3f and %0.3f per cycle), both in %0d cycles",
         inserts, unlinks, window, insert_rate, unlink_rate, both);
+    $display("FIGURE insert_rate %0.3f /cycle", insert_rate);
+    $display("FIGURE unlink_rate %0.3f /cycle", unlink_rate);
+    $display("FIGURE insert_and_unlink_rate %0.3f /cycle", real'(both) / window);
     expect_true(inserts == window && unlinks == window, $sformatf(
                 "sustained rate below one insert and one unlink per cycle (%0.3f, %0.3f)",
                 insert_rate,

@@ -569,40 +569,83 @@ class sqs_test_event_matrix extends sqs_test_event_base;
   endtask
 endclass
 
-// CSTS.CFS and o_gfence within 8 cycles of a fatal tap error on every kind of engine
+// CSTS.CFS and o_gfence within 8 cycles of a fatal tap error on every engine, with the
+// worst case of each kind of engine as a figure
 class sqs_test_fatal_fence extends sqs_test_event_base;
+  string kinds[5] = '{"fetch", "read", "write", "cq_post", "msix"};
+  longint worst_cfs[5];
+  longint worst_gfence[5];
+
   function new(string name);
     super.new(name);
-    severity_default = 32'h001f_02f7;
+    severity_default = 32'h001f_02ff;
   endfunction
 
   virtual function void configure();
     super.configure();
     cfg.fetch_axi = 1'b1;
     cfg.msix_permille = 100;
-    severity = 32'h001f_02f7;
+    severity = 32'h001f_02ff;
   endfunction
 
+  function int kind_of(int e);
+    if (e == ENG_FETCH) return 0;
+    if (e < ENG_WR0) return 1;
+    if (e < ENG_CQP) return 2;
+    if (e == ENG_CQP) return 3;
+    return 4;
+  endfunction
+
+  task one_error(int e, bit [1:0] resp);
+    event_cause_t cause;
+    longint cfs;
+    longint gfence;
+    string what = $sformatf("fatal %s on engine %0d", (resp == 2'b11) ? "DECERR" : "SLVERR", e);
+    tap_error(e, resp, cause);
+    wait_cfs(100);
+    expect_fence_latency(cause.trigger, what);
+    cfs = probe.cfs_rise - cause.trigger;
+    gfence = probe.gfence_rise - cause.trigger;
+    $display("measure: %s, CSTS.CFS %0d and o_gfence %0d cycles after the error", what, cfs,
+             gfence);
+    check(cause.trigger >= 0 && cfs >= 0 && gfence >= 0, $sformatf(
+          "%s: CSTS.CFS or o_gfence did not rise after the error", what));
+    if (cfs > worst_cfs[kind_of(e)]) begin
+      worst_cfs[kind_of(e)] = cfs;
+    end
+    if (gfence > worst_gfence[kind_of(e)]) begin
+      worst_gfence[kind_of(e)] = gfence;
+    end
+    expect_fatal_state(what);
+    recover();
+    env.wait_cycles(500);
+  endtask
+
   virtual task body();
-    int engines[$];
-    engines = '{ENG_FETCH, ENG_RD0, ENG_WR0, ENG_CQP, ENG_MSIX};
+    int first_of_kind[$];
+    first_of_kind = '{ENG_FETCH, ENG_RD0, ENG_WR0, ENG_CQP, ENG_MSIX};
+    foreach (kinds[k]) begin
+      worst_cfs[k] = -1;
+      worst_gfence[k] = -1;
+    end
     start();
     bring_up();
     create_queues();
     env.fetch.generate_on = 1'b1;
     env.msix.generate_on  = 1'b1;
     env.wait_cycles(1000);
-    foreach (engines[i]) begin
-      event_cause_t cause;
-      string what = $sformatf("fatal SLVERR on engine %0d", engines[i]);
-      tap_error(engines[i], 2'b10, cause);
-      wait_cfs(100);
-      expect_fence_latency(cause.trigger, what);
-      $display("measure: %s, CSTS.CFS %0d and o_gfence %0d cycles after the error", what,
-               probe.cfs_rise - cause.trigger, probe.gfence_rise - cause.trigger);
-      expect_fatal_state(what);
-      recover();
-      env.wait_cycles(500);
+
+    // SLVERR on every engine, then DECERR on one of each kind
+    for (int e = 0; e < NUM_ENG; e++) begin
+      one_error(e, 2'b10);
+    end
+    foreach (first_of_kind[i]) begin
+      one_error(first_of_kind[i], 2'b11);
+    end
+
+    foreach (kinds[k]) begin
+      figure({"fence_cfs_", kinds[k]}, worst_cfs[k], "cycles", 0);
+      figure({"fence_gfence_", kinds[k]}, worst_gfence[k], "cycles", 0);
     end
     env.drain();
   endtask

@@ -644,8 +644,10 @@ class sqs_test_directed extends sqs_test;
     end
   endfunction
 
-  function void figure(string name, real value, string unit);
-    $display("FIGURE %s %0.1f %s", name, value, unit);
+  // one measured figure, gathered by the test runner into its summary
+  function void figure(string name, real value, string unit, int digits = 1);
+    string number = $sformatf($sformatf("%%0.%0df", digits), value);
+    $display("FIGURE %s %s %s", name, number, unit);
   endfunction
 
   function bit [STATUS_W-1:0] status_of(cause_e cause);

@@ -67,7 +67,7 @@ class sqs_test_target_reset extends sqs_test_directed;
     env.pcie.wait_rdy(1'b0, 20000);
     settle();
     latency = int'(probe.rdy_fall - probe.cc_off_at);
-    figure("controller_reset", latency, "cycles");
+    figure("controller_reset", latency, "cycles", 0);
     check(probe.cc_off_at >= 0 && probe.rdy_fall > probe.cc_off_at && latency <= LIMIT, $sformatf(
           "CSTS.RDY fell %0d cycles after CC.EN, the target is %0d", latency, LIMIT));
     check(probe.cfs_rise < 0, "CSTS.CFS rose during the controller reset");
@@ -222,13 +222,13 @@ class sqs_test_target_delete extends sqs_test_directed;
     env.wait_cycles(3000);
 
     measure(1'b1, busy);
-    figure("delete_with_bursts", busy, "cycles");
+    figure("delete_with_bursts", busy, "cycles", 0);
     check(busy <= LIMIT, $sformatf(
           "delete with bursts in flight done %0d cycles after drain, the target is %0d", busy, LIMIT
           ));
     env.wait_cycles(2000);
     measure(1'b0, idle);
-    figure("delete_without_bursts", idle, "cycles");
+    figure("delete_without_bursts", idle, "cycles", 0);
     check(idle <= LIMIT, $sformatf(
           "delete without bursts done %0d cycles after its fence acknowledge, the target is %0d",
           idle,
@@ -237,6 +237,123 @@ class sqs_test_target_delete extends sqs_test_directed;
     env.drain();
     expect_abort_count(name);
   endtask
+endclass
+
+typedef struct {
+  longint inserted;
+  longint latency;
+} command_latency_t;
+
+// command latency of a range of SQs, from the insert handshake to the completion taken
+// on o_cqe, as seen at the ports
+class sqs_latency_meter;
+  virtual sqs_eru_if vif;
+  int first_sq;
+  int last_sq;
+  longint clock;
+  int unmatched;
+
+  longint taken_at[$];
+  int taken_key[$];
+  longint open_since[int][$];
+  command_latency_t ended[$];
+
+  function new(virtual sqs_eru_if vif, int first_sq, int last_sq);
+    this.vif = vif;
+    this.first_sq = first_sq;
+    this.last_sq = last_sq;
+  endfunction
+
+  static function int key(int sqid, int cid);
+    return (sqid << 16) | cid;
+  endfunction
+
+  function bit measured(int sqid);
+    return sqid >= first_sq && sqid <= last_sq;
+  endfunction
+
+  function void clear();
+    taken_at.delete();
+    taken_key.delete();
+    open_since.delete();
+    unmatched = 0;
+  endfunction
+
+  function void observe();
+    // responses follow the inserts in order
+    if (vif.i_ins_valid && vif.o_ins_ready) begin
+      taken_at.push_back(clock);
+      taken_key.push_back(key(vif.i_ins_sqid, vif.i_ins_cid));
+    end
+    if (vif.o_ins_rsp_valid) begin
+      if (taken_at.size() == 0) begin
+        sqs_tb_log::error("insert response without a taken insert");
+      end else begin
+        longint at = taken_at.pop_front();
+        int insert_key = taken_key.pop_front();
+        if (vif.o_ins_rsp_ok && measured(insert_key >> 16)) begin
+          open_since[insert_key].push_back(at);
+        end
+      end
+    end
+
+    if (vif.o_cqe_valid && vif.i_cqe_ready && measured(vif.o_cqe_sqid)) begin
+      int cqe_key = key(vif.o_cqe_sqid, vif.o_cqe_cid);
+      if (open_since.exists(cqe_key) && open_since[cqe_key].size() > 0) begin
+        command_latency_t entry;
+        entry.inserted = open_since[cqe_key].pop_front();
+        entry.latency  = clock - entry.inserted;
+        ended.push_back(entry);
+      end else begin
+        unmatched++;
+      end
+    end
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.i_clk);
+      clock++;
+      if (vif.i_rst_n !== 1'b1) begin
+        clear();
+      end else begin
+        observe();
+      end
+    end
+  endtask
+
+  // accepted commands inserted in [from, to) that have not completed
+  function int open_between(longint from, longint to);
+    int count = 0;
+    foreach (open_since[k]) begin
+      foreach (open_since[k][i]) begin
+        count += (open_since[k][i] >= from && open_since[k][i] < to) ? 1 : 0;
+      end
+    end
+    return count;
+  endfunction
+
+  // mean and nearest-rank 99th percentile of the commands inserted in [from, to)
+  function void latency_of(longint from, longint to, output int count, output real mean,
+                           output longint p99);
+    longint values[$];
+    real sum = 0.0;
+    foreach (ended[i]) begin
+      if (ended[i].inserted >= from && ended[i].inserted < to) begin
+        values.push_back(ended[i].latency);
+        sum += ended[i].latency;
+      end
+    end
+    count = values.size();
+    mean  = 0.0;
+    p99   = 0;
+    if (count == 0) begin
+      return;
+    end
+    values.sort();
+    mean = sum / count;
+    p99  = values[(99*count+99)/100-1];
+  endfunction
 endclass
 
 // the completions of 56 queues over 200,000 cycles stay within 3% of a baseline run while
@@ -251,6 +368,7 @@ class sqs_test_target_isolation extends sqs_test_directed;
   sqs_rng offer[NUM_Q];
   bit churn_on;
   int churns;
+  sqs_latency_meter meter;
 
   function new(string name);
     super.new(name);
@@ -305,6 +423,28 @@ class sqs_test_target_isolation extends sqs_test_directed;
     end
   endtask
 
+  // latency of the commands of the untouched queues inserted in one run
+  function void report_latency(string run, longint from);
+    int count;
+    real mean;
+    longint p99;
+    int open = meter.open_between(from, from + WINDOW);
+    meter.latency_of(from, from + WINDOW, count, mean, p99);
+    $display(
+        "measure: %s run, %0d commands of queues %0d to %0d, latency mean %0.1f, 99th percentile %0d",
+        run, count, CHURNED + 1, num_queues, mean, p99);
+    check(count > 0, $sformatf("no command latency measured in the %s run", run));
+    check(open == 0, $sformatf("%0d commands of the %s run never completed", open, run));
+    check(meter.unmatched == 0, $sformatf(
+          "%0d completions of queues %0d to %0d match no accepted insert",
+          meter.unmatched,
+          CHURNED + 1,
+          num_queues
+          ));
+    figure({"latency_mean_", run}, mean, "cycles");
+    figure({"latency_p99_", run}, p99, "cycles", 0);
+  endfunction
+
   task settle_traffic();
     for (int cycles = 0; cycles < 40000 && env.ledger.count() > 0; cycles++) begin
       env.wait_cycles(1);
@@ -321,22 +461,30 @@ class sqs_test_target_isolation extends sqs_test_directed;
     real deviation;
     int worst_queue = 0;
     real worst = 0.0;
+    longint base_from;
+    longint churn_from;
 
     if (num_queues <= CHURNED) begin
       sqs_tb_log::error("this test needs more than 8 I/O queues");
       return;
     end
     start();
+    meter = new(vif, CHURNED + 1, num_queues);
+    fork
+      meter.run();
+    join_none
     free_cq_post();
     bring_up();
     create_queues();
     env.fetch.generate_on = 1'b0;
 
     base_start = now();
+    base_from = meter.clock;
     offer_traffic(WINDOW);
     settle_traffic();
 
     churn_start = now();
+    churn_from = meter.clock;
     churn_on = 1'b1;
     for (int q = 1; q <= CHURNED; q++) begin
       fork
@@ -366,6 +514,8 @@ class sqs_test_target_isolation extends sqs_test_directed;
     $display("measure: largest change of one queue %0.1f%% (SQ %0d)", worst, worst_queue);
     figure("isolation", deviation, "%");
     check(churns >= 2 * CHURNED, $sformatf("only %0d deletes in the measured run", churns));
+    report_latency("baseline", base_from);
+    report_latency("churn", churn_from);
     check(deviation <= TOLERANCE && deviation >= -TOLERANCE, $sformatf(
           "completions of the untouched queues changed by %0.2f%%, the target is %0.1f%%",
           deviation,

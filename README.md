@@ -64,7 +64,7 @@ make test      # every test of dv/tests.list; SEED, NUM_TAGS, NUM_IOQ, NUM_DMA
 make elab      # no latch, loop, undriven or multiply driven net
 make synth     # ASAP7 synthesis at 1.875 ns
 make formal    # proofs of the in-flight table at 4 tags and 2 queues
-make targets   # the three cycle targets of the requirements
+make targets   # only the tests that measure the figures of dv/targets.list
 make mutants   # the deliberate one-line faults of dv/mutants/mutants.tsv
 ```
 
@@ -86,23 +86,43 @@ CI too: 64 tags in most of the table's tests and several top-level ones,
 4,096 tags with 128 queues and 8 engines per direction in a random and a queue
 test at the top and in the table's random test, and 64 tags with 1 queue and
 1 engine per direction in a random, a reset and the table's random test.
-Lint and elaboration cover five size sets. The three target tests run only in
-`make targets`, outside CI, because the isolation run alone takes minutes. A
-CI run (`.ci/run`) took 471 s on 8 cores.
+Lint and elaboration cover five size sets. A CI run (`.ci/run`) took 471 s on
+8 cores.
+
+The tests that measure the targets of the requirements are in the list too.
+A test prints each figure it measures as a line `FIGURE name value unit`, and
+`make test` ends with a table of every figure printed in the run, with the test
+that measured it. A test named in `dv/targets.list` fails when it leaves out a
+figure listed there or when the figure misses the bound given there, which is
+the one the requirements or the specification state. `make targets` runs only
+these tests. The three cycle target tests took 22 s, 25 s and 97 s with two
+tests at a time.
 
 ## Results
 
-Cycle targets of the requirements, measured by `make targets` (seed 1,
-1,024 tags, 64 I/O queues, 4 engines per direction) with the host memory model
-at 0.92 beats per cycle per direction, 400 cycles of read latency, 16-beat
-bursts and a CQ post engine that takes one completion per cycle:
+Targets of the requirements and the specification, measured by `make test`
+(seed 1, 1,024 tags, 64 I/O queues, 4 engines per direction). The top-level
+target tests run with the host memory model at 0.92 beats per cycle per
+direction, 400 cycles of read latency, 16-beat bursts and a CQ post engine
+that takes one completion per cycle.
 
-| target | requirement | measured |
+| target | test | requirement | measured |
+| --- | --- | --- | --- |
+| CSTS.RDY falls after CC.EN falls, 1,024 commands and 32 bursts per engine in flight | `eru_target_reset` | 3,000 cycles | 2,232 cycles |
+| Delete I/O SQ with 256 live tags, from the later of fence acknowledge and last burst end, bursts in flight | `eru_target_delete` | 600 cycles | 10 cycles |
+| the same with no bursts in flight | `eru_target_delete` | 600 cycles | 398 cycles |
+| completions of 56 queues while 8 are deleted and recreated, against a baseline, 200,000 cycles | `eru_target_isolation` | within 3% | -0.0% |
+| CSTS.CFS and `o_gfence` after a fatal SLVERR or DECERR on a tap, worst case of each kind of engine | `eru_fatal_fence` | 8 cycles | 3 cycles for every kind |
+| inserts and unlinks of the in-flight table, one queue, 3,000 cycles after a warm-up of 64 | `tag_throughput`, `tag_throughput_1024` | 1 each per cycle | 1.000 each per cycle, both in every cycle |
+
+The isolation test offers 85% of the link in each direction. The command
+latency of its 56 untouched queues, from the insert handshake to the
+completion taken on `o_cqe`, is measured in both runs:
+
+| run | mean | 99th percentile |
 | --- | --- | --- |
-| CSTS.RDY falls after CC.EN falls, 1,024 commands and 32 bursts per engine in flight | 3,000 cycles | 2,232 cycles |
-| Delete I/O SQ with 256 live tags, from the later of fence acknowledge and last burst end, bursts in flight | 600 cycles | 10 cycles |
-| the same with no bursts in flight | 600 cycles | 398 cycles |
-| completions of 56 queues while 8 are deleted and recreated, against a baseline, 200,000 cycles | within 3% | 0.0% |
+| baseline | 297.1 cycles | 954 cycles |
+| 8 queues deleted and recreated | 284.9 cycles | 783 cycles |
 
 Synthesis on ASAP7 (slow corner, 1.875 ns), measured by `make synth` on the
 RTL of this release:
