@@ -37,7 +37,7 @@ COMMON_BUILDS := \
 	sqs_reg_slice,WIDTH=8 \
 	sqs_sync,STAGES=3,WIDTH=3
 
-CHECKED_TOOLS = $(FLOW_TOOLS) verilator slang verible-verilog-format python3
+CHECKED_TOOLS = $(FLOW_TOOLS) verilator slang verible-verilog-format python3 sby eqy
 
 VERILATOR_LINT = verilator --lint-only -Wall --quiet rtl/lint/verilator.vlt
 SLANG_LINT = slang --quiet -F rtl/lint/slang.f

@@ -71,7 +71,7 @@ make mutants   # the deliberate one-line faults of dv/mutants/mutants.tsv
 `make test SEED=7 NUM_TAGS=64` repeats a random run exactly, and `make test
 TEST=name` runs one test. The tools that run each step, and their versions, are
 listed in [tools/README.rst](tools/README.rst). CI runs `.ci/run`, which calls
-`make lint elab formal test` and the mutants that are killed.
+`make lint elab formal test mutants`.
 
 ## Tests
 
@@ -121,15 +121,17 @@ engines, that the in-flight table keeps its per-queue lists consistent, ends
 every command exactly once, never frees a tag with bursts in flight and walks
 each list without skipping or repeating a tag ([formal/README.rst](formal/README.rst)).
 
+`make mutants` applies each of the 30 deliberate one-line faults of
+`dv/mutants/mutants.tsv` to a copy of the tree: 23 are caught by their tests,
+6 are proved equivalent to the design with eqy, and 1 is waived with its
+reason ([dv/mutants/README.rst](dv/mutants/README.rst)).
+
 ## Known issues
 
 - At 4,096 tags, 128 queues and 8 engines per direction the path from a
   request input through the main-lane arbiter to the live-value table read of
   `sqs_tag` has little margin in synthesis and has been seen to miss by 33 ps
   on an earlier revision.
-- Ten of the 30 mutants survive their tests (m05, m11, m14, m17, m18, m19,
-  m22, m23, m27, m28 of `dv/mutants/mutants.tsv`). They have neither a new
-  test nor an equivalence proof yet, so CI runs only the 20 that are killed.
 - An engine reset request can rise one cycle after a controller reset has
   started, when RESET_ENGINE and NSSR or FLR meet, before the fetch stage has
   been reset (`eru_reset_nssr` at seed 29 with 64 tags, 1 queue and 1 engine
