@@ -122,8 +122,8 @@ every command exactly once, never frees a tag with bursts in flight and walks
 each list without skipping or repeating a tag ([formal/README.rst](formal/README.rst)).
 
 `make mutants` applies each of the 30 deliberate one-line faults of
-`dv/mutants/mutants.tsv` to a copy of the tree: 23 are caught by their tests,
-6 are proved equivalent to the design with eqy, and 1 is waived with its
+`dv/mutants/mutants.tsv` to a copy of the tree: 24 are caught by their tests,
+5 are proved equivalent to the design with eqy, and 1 is waived with its
 reason ([dv/mutants/README.rst](dv/mutants/README.rst)).
 
 ## Known issues
