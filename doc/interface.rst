@@ -949,6 +949,17 @@ sqs_tag to sqs_tdn, sqs_evt  ``q_live`` (list not empty), ``q_wdg_live``,
                              ``q_cpl`` pulse with SQID on every completion
                              emitted, ``table_empty``, ``cqe_count``
                              (completion buffer occupancy)
+sqs_tag to sqs_tdn           ``sq_ins_busy[q]``, high in the cycle after an
+                             insert for SQ q is accepted (its stage 2). From
+                             the next cycle the tag is counted in ``q_live``
+                             and a walk started then visits it.
+sqs_tag to sqs_tdn, sqs_rst  ``sq_cpl_busy[q]``, high from the stage 2 that
+                             ends a tag of SQ q with a completion until the
+                             cycle that completion is taken on ``o_cqe``,
+                             inclusive. A tag in stage 2 is still counted in
+                             ``q_live``, so the two together show the command
+                             without a gap.
+sqs_tag to sqs_tdn, sqs_rst  ``cpl_busy``, any bit of ``sq_cpl_busy``
 sqs_evt to sqs_tag           abort stream (tag, generation, cause)
 sqs_dmq to sqs_tag           ``de_hold`` per data engine
 sqs_rst to sqs_tag           ``silent`` level, ``tbl_clear`` pulse answered

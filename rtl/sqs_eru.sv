@@ -199,6 +199,9 @@ module sqs_eru
   logic                                      table_empty;
   logic                                      clear_done;
   logic        [          2:0]               cqe_count;
+  logic        [    NUM_Q-1:0]               tag_sq_ins_busy;
+  logic        [    NUM_Q-1:0]               tag_sq_cpl_busy;
+  logic                                      tag_cpl_busy;
 
   // tag requests from event handling
   logic                                      abt_valid;
@@ -378,6 +381,9 @@ module sqs_eru
       .o_q_cpl_valid        (q_cpl_valid),
       .o_q_cpl_sqid         (q_cpl_sqid),
       .o_table_empty        (table_empty),
+      .o_sq_ins_busy        (tag_sq_ins_busy),
+      .o_sq_cpl_busy        (tag_sq_cpl_busy),
+      .o_cpl_busy           (tag_cpl_busy),
       .o_drop_ins           (drop_ins),
       .o_drop_valid         (drop_valid),
       .o_drop_kind          (drop_kind),

@@ -118,6 +118,9 @@ module sqs_tag
     output logic             o_q_cpl_valid,
     output logic [QID_W-1:0] o_q_cpl_sqid,
     output logic             o_table_empty,
+    output logic [NUM_Q-1:0] o_sq_ins_busy,
+    output logic [NUM_Q-1:0] o_sq_cpl_busy,
+    output logic             o_cpl_busy,
 
     // drops and events
     output logic              o_drop_ins,
@@ -413,6 +416,13 @@ module sqs_tag
   assign o_drop_ins = ins_s2_valid_r && !ins_s2_ok_r;
   assign o_evt_ins_fence_valid = ins_s2_fence_r;
   assign o_evt_ins_fence_sqid = ins_s2_sqid_r;
+
+  // the list counts an insert at the end of its stage 2
+  always_comb begin
+    for (int q = 0; q < NUM_Q; q++) begin
+      o_sq_ins_busy[q] = ins_commit && (ins_s2_sqid_r == QID_W'(q));
+    end
+  end
 
   sqs_tag_free u_free (
       .i_clk       (i_clk),
@@ -996,7 +1006,9 @@ module sqs_tag
       .i_cause_status  (i_cause_status),
       .o_q_cpl_valid   (o_q_cpl_valid),
       .o_q_cpl_sqid    (o_q_cpl_sqid),
-      .o_abort_emit    (o_abort_emit)
+      .o_abort_emit    (o_abort_emit),
+      .o_sq_busy       (o_sq_cpl_busy),
+      .o_busy          (o_cpl_busy)
   );
 
   // drops and events
@@ -1096,6 +1108,24 @@ module sqs_tag
   a_valid_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_ins_rsp_valid && o_edesc_valid == '0
       && o_done_valid == '0 && o_cancel_valid == '0 && !o_cqe_valid && !o_rel_valid);
+  a_ins_busy_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_sq_ins_busy));
+  a_end_cpl_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      unl_valid && !i_silent |-> o_sq_cpl_busy[rec_s.sqid]);
+
+  // an insert is counted, and a completion held, with no gap
+  for (genvar q = 0; q < NUM_Q; q++) begin : g_busy_checks
+    a_ins_busy_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ins_accept && i_ins_sqid == QID_W'(q) && !i_clear |=> o_sq_ins_busy[q] || i_clear);
+    a_ins_busy_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rst_n && o_sq_ins_busy[q] |=> o_q_live[q]);
+    a_cpl_busy_gap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rst_n && o_q_live[q] && !i_silent && !i_clear ##1 !o_q_live[q] |-> o_sq_cpl_busy[q]);
+  end
 `endif
 
 endmodule

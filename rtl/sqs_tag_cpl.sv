@@ -53,7 +53,11 @@ module sqs_tag_cpl
     // completions taken
     output logic             o_q_cpl_valid,
     output logic [QID_W-1:0] o_q_cpl_sqid,
-    output logic             o_abort_emit
+    output logic             o_abort_emit,
+
+    // completions not yet taken, per SQ
+    output logic [NUM_Q-1:0] o_sq_busy,
+    output logic             o_busy
 );
 
   localparam int NORM_DEPTH = 3;
@@ -101,6 +105,15 @@ module sqs_tag_cpl
   logic                                 q_cpl_valid_r;
   logic   [                  QID_W-1:0] q_cpl_sqid_r;
   logic                                 abort_emit_r;
+  logic   [                  NUM_Q-1:0] norm_held;
+  logic                                 norm_held_any;
+  logic   [                  QID_W-1:0] norm_held_sqid;
+  logic   [                  NUM_Q-1:0] abort_held;
+  logic                                 abort_held_any;
+  logic   [                  QID_W-1:0] abort_held_sqid;
+  logic   [                  QID_W-1:0] push_sqid;
+  logic   [                  NUM_Q-1:0] push_busy;
+  logic   [                  NUM_Q-1:0] out_busy;
 
   // buffers, emptied for as long as the block is silent
   sqs_fifo #(
@@ -149,6 +162,35 @@ module sqs_tag_cpl
       .i_pop_ready (i_rel_ready),
       .o_pop_data  (rel_data),
       .o_count     (rel_count)
+  );
+
+  // SQs of the buffered completions
+  sqs_tag_held #(
+      .DEPTH(NORM_DEPTH)
+  ) u_norm_held (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_silent),
+      .i_push     (i_norm_valid),
+      .i_push_sqid(i_norm_sqid),
+      .i_pop      (norm_pop),
+      .o_sq_held  (norm_held),
+      .o_any      (norm_held_any),
+      .o_head_sqid(norm_held_sqid)
+  );
+
+  sqs_tag_held #(
+      .DEPTH(ABORT_DEPTH)
+  ) u_abort_held (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_silent),
+      .i_push     (i_abort_valid),
+      .i_push_sqid(i_abort_sqid),
+      .i_pop      (abort_pop),
+      .o_sq_held  (abort_held),
+      .o_any      (abort_held_any),
+      .o_head_sqid(abort_held_sqid)
   );
 
   // room for the next cycle, in both buffers for an abort
@@ -239,6 +281,19 @@ module sqs_tag_cpl
   assign o_q_cpl_sqid = q_cpl_sqid_r;
   assign o_abort_emit = abort_emit_r;
 
+  // busy from the stage-2 push until the completion is taken at the port
+  assign push_sqid = i_abort_valid ? i_abort_sqid : i_norm_sqid;
+
+  always_comb begin
+    for (int q = 0; q < NUM_Q; q++) begin
+      push_busy[q] = (i_norm_valid || i_abort_valid) && (push_sqid == QID_W'(q));
+      out_busy[q]  = out_valid_r && (out_sqid_r == QID_W'(q));
+    end
+  end
+
+  assign o_sq_busy = push_busy | norm_held | abort_held | out_busy;
+  assign o_busy = i_norm_valid || i_abort_valid || norm_valid || abort_valid || out_valid_r;
+
 `ifndef SYNTHESIS
   logic cqe_stall;
   assign cqe_stall = i_rst_n && o_cqe_valid && !i_cqe_ready && !i_silent;
@@ -262,6 +317,21 @@ module sqs_tag_cpl
       i_silent |=> !o_cqe_valid && !o_rel_valid);
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_cqe_valid && !o_rel_valid);
+  a_norm_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      norm_held_any == norm_valid && (!norm_valid || norm_held_sqid == norm_sqid));
+  a_abort_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      abort_held_any == abort_valid && (!abort_valid || abort_held_sqid == abort_sqid));
+  a_push_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_norm_valid || i_abort_valid |-> o_sq_busy[push_sqid]);
+  a_cqe_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cqe_valid |-> o_sq_busy[o_cqe_sqid]);
+  a_busy_any :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy == (o_sq_busy != '0));
+  a_idle_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_busy |-> o_cqe_count == '0);
 `endif
 
 endmodule
