@@ -954,8 +954,9 @@ sqs_dmq to sqs_tag           ``de_hold`` per data engine
 sqs_rst to sqs_tag           ``silent`` level, ``tbl_clear`` pulse answered
                              by ``clear_done`` within 8 cycles,
                              ``gfence_acked`` level
-sqs_rst to sqs_dmq           ``quiesce_all`` level, ``reset_seq`` pulse
-                             answered by ``reset_seq_done``; ``all_drained``
+sqs_rst to sqs_dmq           ``quiesce_all`` and ``resetting`` levels,
+                             ``reset_seq`` pulse answered by
+                             ``reset_seq_done``; ``all_drained``
 sqs_tdn to sqs_dmq           engine reset stream (data engine index),
                              answered by ``eng_rst_done``
 sqs_evt to sqs_rst           ``fatal`` level, cleared by ``q_clear``

@@ -32,6 +32,7 @@ module sqs_dmq
     input logic [NUM_DE-1:0][GEN_W-1:0] i_edone_gen,
 
     input  logic i_quiesce_all,
+    input  logic i_resetting,
     input  logic i_reset_seq,
     output logic o_reset_seq_done,
     output logic o_all_drained,
@@ -125,9 +126,12 @@ module sqs_dmq
   logic       [  NUM_ENG-1:0]            seq_erst_r;
   logic       [  NUM_ENG-1:0]            seq_erst_nxt;
   logic       [  NUM_ENG-1:0]            stage_engines;
+  logic                                  stage_quiesced;
   logic                                  stage_drained;
   logic                                  stage_idle;
+  logic                                  stage_done_clear;
   logic                                  stage_reset_done;
+  logic                                  stage_reset_go;
   logic                                  seq_done_nxt;
 
   one_state_e                            one_state_r;
@@ -137,10 +141,13 @@ module sqs_dmq
   logic       [    ENG_W-1:0]            one_eng;
   logic       [   NUM_DE-1:0]            one_sel;
   logic       [   NUM_DE-1:0]            one_sel_nxt;
+  logic                                  engines_held;
+  logic                                  one_quiesced;
   logic                                  one_drained;
   logic                                  one_idle;
   logic                                  one_acked;
   logic                                  one_reset_done;
+  logic                                  one_reset_go;
   logic                                  one_take;
   logic                                  one_done_nxt;
   logic       [  NUM_ENG-1:0]            one_qsc;
@@ -150,8 +157,10 @@ module sqs_dmq
   logic                                  timeout_evt_nxt;
   logic       [    ENG_W-1:0]            timeout_eng_nxt;
 
+  logic       [  NUM_ENG-1:0]            qsc_want;
+  logic       [  NUM_ENG-1:0]            qsc_req_nxt;
   logic       [  NUM_ENG-1:0]            qsc_req_r;
-  logic       [  NUM_ENG-1:0]            erst_req_r;
+  logic       [  NUM_ENG-1:0]            one_erst_r;
   logic       [   NUM_DE-1:0]            de_hold_r;
   logic                                  all_drained_r;
   logic                                  reset_seq_done_r;
@@ -212,7 +221,7 @@ module sqs_dmq
   end
 
   assign o_eng_busy = tap_busy;
-  assign drained = i_qsc_ack & tap_idle;
+  assign drained = qsc_req_r & i_qsc_ack & tap_idle;
 
   // done reports, aligned with the tap's answer
   always_ff @(posedge i_clk) begin
@@ -243,9 +252,16 @@ module sqs_dmq
 
   // controller reset sequence
   assign stage_engines = stage_mask(stage_r);
+  assign stage_quiesced = (stage_engines & ~qsc_req_r) == '0;
   assign stage_drained = (stage_engines & ~drained) == '0;
   assign stage_idle = (stage_engines & ~tap_idle) == '0;
+  assign stage_done_clear = (stage_engines & i_erst_done) == '0;
   assign stage_reset_done = (stage_engines & ~i_erst_done) == '0;
+
+  // An engine left in reset by an abandoned single reset still holds its done,
+  // so the stage waits for every done to fall before it raises its requests.
+  assign stage_reset_go = stage_quiesced && stage_done_clear
+      && (stage_drained || (timed_out_r && stage_idle));
 
   always_comb begin
     seq_state_nxt = seq_state_r;
@@ -266,10 +282,10 @@ module sqs_dmq
       end
 
       SEQ_DRAIN: begin
-        if (stage_drained || (timed_out_r && stage_idle)) begin
+        if (stage_reset_go) begin
           seq_state_nxt = SEQ_RESET;
           seq_erst_nxt  = seq_erst_r | stage_engines;
-        end else if (expired && !timed_out_r) begin
+        end else if (expired && !timed_out_r && !stage_drained) begin
           timed_out_nxt   = 1'b1;
           timeout_evt_nxt = 1'b1;
           timeout_eng_nxt = lowest_index(stage_engines & ~drained);
@@ -301,14 +317,14 @@ module sqs_dmq
       seq_erst_nxt  = '0;
     end
 
-    // single engine reset, frozen while the controller sequence owns the engines
+    // single engine reset, frozen while the controller owns the engines
     one_state_nxt = one_state_r;
     one_de_nxt = one_de_r;
     one_done_nxt = 1'b0;
 
     if (quiesce_fall) begin
       one_state_nxt = ONE_IDLE;
-    end else if (!i_quiesce_all) begin
+    end else if (!engines_held) begin
       case (one_state_r)
         ONE_IDLE: begin
           if (one_take) begin
@@ -320,9 +336,9 @@ module sqs_dmq
         end
 
         ONE_DRAIN: begin
-          if (one_drained || (timed_out_r && one_idle)) begin
+          if (one_reset_go) begin
             one_state_nxt = ONE_RESET;
-          end else if (expired && !timed_out_r) begin
+          end else if (expired && !timed_out_r && !one_drained) begin
             timed_out_nxt   = 1'b1;
             timeout_evt_nxt = 1'b1;
             timeout_eng_nxt = one_eng;
@@ -351,11 +367,15 @@ module sqs_dmq
   assign one_eng = ENG_W'(one_de_r) + FIRST_DE_ENG;
   assign one_sel = NUM_DE'(1) << one_de_r;
   assign one_sel_nxt = NUM_DE'(1) << one_de_nxt;
+  assign one_quiesced = (qsc_req_r[ENG_RD0+:NUM_DE] & one_sel) != '0;
   assign one_drained = (drained[ENG_RD0+:NUM_DE] & one_sel) != '0;
   assign one_idle = (tap_idle[ENG_RD0+:NUM_DE] & one_sel) != '0;
   assign one_acked = (i_qsc_ack[ENG_RD0+:NUM_DE] & one_sel) != '0;
   assign one_reset_done = (i_erst_done[ENG_RD0+:NUM_DE] & one_sel) != '0;
-  assign o_eng_rst_ready = (one_state_r == ONE_IDLE) && !i_quiesce_all;
+  assign one_reset_go = one_quiesced && !one_reset_done
+      && (one_drained || (timed_out_r && one_idle));
+  assign engines_held = i_quiesce_all || i_resetting;
+  assign o_eng_rst_ready = (one_state_r == ONE_IDLE) && !engines_held;
   assign one_take = i_eng_rst_valid && o_eng_rst_ready;
 
   always_comb begin
@@ -365,13 +385,17 @@ module sqs_dmq
     if (one_state_nxt == ONE_DRAIN || one_state_nxt == ONE_RESET) begin
       one_qsc[ENG_RD0+:NUM_DE] = one_sel_nxt;
     end
-    if (one_state_nxt == ONE_RESET) begin
+    if (one_state_nxt == ONE_RESET && !i_resetting) begin
       one_erst[ENG_RD0+:NUM_DE] = one_sel_nxt;
     end
     if (one_state_nxt != ONE_IDLE) begin
       de_hold_nxt = one_sel_nxt;
     end
   end
+
+  // a request rises again only once its acknowledge has fallen
+  assign qsc_want = {NUM_ENG{i_quiesce_all}} | one_qsc;
+  assign qsc_req_nxt = qsc_want & (qsc_req_r | ~i_qsc_ack);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -384,7 +408,7 @@ module sqs_dmq
       one_state_r      <= ONE_IDLE;
       one_de_r         <= '0;
       qsc_req_r        <= '0;
-      erst_req_r       <= '0;
+      one_erst_r       <= '0;
       de_hold_r        <= '0;
       all_drained_r    <= 1'b0;
       reset_seq_done_r <= 1'b0;
@@ -400,8 +424,8 @@ module sqs_dmq
       seq_erst_r       <= seq_erst_nxt;
       one_state_r      <= one_state_nxt;
       one_de_r         <= one_de_nxt;
-      qsc_req_r        <= {NUM_ENG{i_quiesce_all}} | one_qsc;
-      erst_req_r       <= seq_erst_nxt | one_erst;
+      qsc_req_r        <= qsc_req_nxt;
+      one_erst_r       <= one_erst;
       de_hold_r        <= de_hold_nxt;
       all_drained_r    <= &drained;
       reset_seq_done_r <= seq_done_nxt;
@@ -412,7 +436,10 @@ module sqs_dmq
   end
 
   assign o_qsc_req = qsc_req_r;
-  assign o_erst_req = erst_req_r;
+  // The request of an abandoned single reset is masked as soon as the
+  // controller reset is seen, a cycle before its register clears, so that it
+  // falls in the cycle after the sequence starts.
+  assign o_erst_req = seq_erst_r | (one_erst_r & ~{NUM_ENG{i_resetting}});
   assign o_de_hold = de_hold_r;
   assign o_all_drained = all_drained_r;
   assign o_reset_seq_done = reset_seq_done_r;
@@ -483,13 +510,51 @@ module sqs_dmq
 
 `ifndef SYNTHESIS
   logic [NUM_ENG-1:0] erst_req_q;
+  logic [NUM_ENG-1:0] qsc_req_q;
+  logic [NUM_ENG-1:0] erst_done_q;
+  logic [NUM_ENG-1:0] qsc_ack_q;
   logic [NUM_ENG-1:0] tap_idle_q;
   logic [NUM_ENG-1:0] prev_stage_engines;
+  logic [NUM_ENG-1:0] erst_rise;
+  logic [NUM_ENG-1:0] seq_done_seen_q;
+  logic [NUM_ENG-1:0] out_of_order;
   logic               one_engine;
 
+  function automatic logic [NUM_ENG-1:0] earlier_engines(logic [ENG_W-1:0] engine);
+    logic [NUM_ENG-1:0] earlier;
+    logic [NUM_ENG-1:0] mask;
+    earlier = '0;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      mask = stage_mask(STAGE_W'(s));
+      if (mask[engine]) return earlier;
+      earlier = earlier | mask;
+    end
+    return earlier;
+  endfunction
+
   always_ff @(posedge i_clk) begin
-    erst_req_q <= o_erst_req;
-    tap_idle_q <= tap_idle;
+    erst_req_q  <= o_erst_req;
+    qsc_req_q   <= o_qsc_req;
+    erst_done_q <= i_erst_done;
+    qsc_ack_q   <= i_qsc_ack;
+    tap_idle_q  <= tap_idle;
+  end
+
+  // engines that reported reset done to this controller reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_resetting) begin
+      seq_done_seen_q <= '0;
+    end else begin
+      seq_done_seen_q <= seq_done_seen_q | (o_erst_req & i_erst_done);
+    end
+  end
+
+  assign erst_rise = o_erst_req & ~erst_req_q;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENG; e++) begin
+      out_of_order[e] = erst_rise[e] && ((earlier_engines(ENG_W'(e)) & ~seq_done_seen_q) != '0);
+    end
   end
 
   assign prev_stage_engines = stage_mask(stage_r - 1'b1);
@@ -498,14 +563,25 @@ module sqs_dmq
   a_erst_under_quiesce :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_erst_req & ~o_qsc_req) == '0);
   a_erst_on_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (erst_rise & ~tap_idle_q) == '0);
+  a_erst_no_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (erst_rise & tap_busy) == '0);
+  a_erst_falls_alone_on_takeover :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_erst_req & ~erst_req_q & ~tap_idle_q) == '0);
-  a_erst_falls_with_qsc :
+      (~o_erst_req & erst_req_q & o_qsc_req) != '0 |-> i_resetting);
+  a_takeover_erst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (~o_erst_req & erst_req_q & o_qsc_req) == '0);
+      i_resetting |-> (o_erst_req & ~seq_erst_r) == '0);
+  a_seq_reset_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_resetting |-> out_of_order == '0);
   a_stage_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       seq_state_r == SEQ_RESET && stage_r != '0 |-> (prev_stage_engines & ~i_erst_done) == '0);
+  a_qsc_rise_after_ack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_qsc_req & ~qsc_req_q & qsc_ack_q) == '0);
+  a_erst_rise_after_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (erst_rise & erst_done_q) == '0);
   a_one_engine :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) one_engine);
   a_eng_rst_de :

@@ -555,6 +555,7 @@ module sqs_eru
       .i_edone_tag            (i_edone_tag),
       .i_edone_gen            (i_edone_gen),
       .i_quiesce_all          (quiesce_all),
+      .i_resetting            (resetting),
       .i_reset_seq            (reset_seq),
       .o_reset_seq_done       (reset_seq_done),
       .o_all_drained          (all_drained),

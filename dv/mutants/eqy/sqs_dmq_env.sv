@@ -32,6 +32,7 @@ module sqs_dmq_env
     input logic [NUM_DE-1:0][GEN_W-1:0] i_edone_gen,
 
     input  logic i_quiesce_all_nxt,
+    input  logic i_resetting_nxt,
     input  logic i_reset_seq,
     output logic o_reset_seq_done,
     output logic o_all_drained,
@@ -54,18 +55,21 @@ module sqs_dmq_env
     output logic [GEN_W-1:0] o_evt_done_busy_gen
 );
 
-  // In the block i_quiesce_all is a flop of sqs_rst cleared by i_rst_n, and
-  // sqs_tdn raises i_eng_rst_valid only from a head state that a reset leaves
-  // idle, so both are low in the first cycle after a reset.
+  // In the block i_quiesce_all and i_resetting are flops of sqs_rst cleared by
+  // i_rst_n, and sqs_tdn raises i_eng_rst_valid only from a head state that a
+  // reset leaves idle, so all three are low in the first cycle after a reset.
   logic env_quiesce_all_r;
+  logic env_resetting_r;
   logic env_eng_rst_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       env_quiesce_all_r   <= 1'b0;
+      env_resetting_r     <= 1'b0;
       env_eng_rst_valid_r <= 1'b0;
     end else begin
       env_quiesce_all_r   <= i_quiesce_all_nxt;
+      env_resetting_r     <= i_resetting_nxt;
       env_eng_rst_valid_r <= i_eng_rst_valid_nxt;
     end
   end
@@ -98,6 +102,7 @@ module sqs_dmq_env
       .i_edone_tag            (i_edone_tag),
       .i_edone_gen            (i_edone_gen),
       .i_quiesce_all          (env_quiesce_all_r),
+      .i_resetting            (env_resetting_r),
       .i_reset_seq            (i_reset_seq),
       .o_reset_seq_done       (o_reset_seq_done),
       .o_all_drained          (o_all_drained),
