@@ -651,16 +651,24 @@ controller-fatal. The stuck stage is then reset without its quiesce
 acknowledge, but only once its tap shows no outstanding and no open burst,
 so that no AXI transaction is cut. CSTS.RDY stays set until then.
 
-A single-engine reset (RESET_ENGINE) never breaks this order. In every one
-of its phases (taken in the same cycle as the start of the sequence,
-draining, in reset, or releasing) the sequence takes over from it at step 1:
+A single-engine reset (RESET_ENGINE) never breaks this order. The sequence
+starts in the cycle the CC or NSSR write is taken, or for FLR in the cycle the
+request leaves the synchronizer, the second cycle after the first one with
+``i_flr_req`` high. In every phase of a single reset (taken in that same cycle, draining, in
+reset, or releasing) the sequence takes over from it at step 1:
 
 * the single reset is abandoned and its command ends FLUSHED;
 * its engine's ``o_erst_req``, if high, falls in the cycle after the sequence
-  starts, while its ``o_qsc_req`` stays high with every other one;
+  starts, while its ``o_qsc_req`` stays high;
 * the engine is reset again in the turn of its stage, and its reset request
   rises only after the engine has lowered ``i_erst_done`` from the abandoned
   reset, so a done left high from that reset never counts for the stage.
+
+A single reset taken in the cycle the sequence starts raises its engine's
+``o_qsc_req`` in the next cycle, ahead of the other quiesce requests. One that
+was releasing has already lowered both requests, and its engine's
+``o_qsc_req`` rises with the others, or later once the engine has lowered
+``i_qsc_ack``.
 
 An abrupt shutdown or a controller-fatal event raises every quiesce request
 but resets no engine. A single-engine reset running then stays in its phase,
