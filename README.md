@@ -95,8 +95,9 @@ A test prints each figure it measures as a line `FIGURE name value unit`, and
 that measured it. A test named in `dv/targets.list` fails when it leaves out a
 figure listed there or when the figure misses the bound given there, which is
 the one the requirements or the specification state. `make targets` runs only
-these tests. The three cycle target tests took 22 s, 25 s and 97 s with two
-tests at a time.
+these tests. Of the three cycle target tests, the isolation test takes longest
+(97 s with two tests at a time, 296 s in a run of the whole list three at a
+time on a busy machine), and the reset and delete tests take under 35 s each.
 
 ## Results
 
