@@ -1,12 +1,14 @@
 #!/bin/sh
 # Proves a netlist equal to its RTL. The Makefile sets EQUIV_OUT, EQUIV_TOP,
 # EQUIV_NETLIST, EQUIV_LIST, EQUIV_DEFINES, EQUIV_BOXES, EQUIV_LIBS and,
-# where synthesis kept them, EQUIV_STAGES. Only a proof passes.
+# where synthesis kept them, EQUIV_STAGES. EQUIV_BOX_LIST names the models of
+# the black boxes, which give their ports. Only a proof passes.
 set -u
 
 mkdir -p "$EQUIV_OUT"
 out=$(realpath "$EQUIV_OUT")
 list=$(realpath "$EQUIV_LIST")
+box_list=$(realpath "$EQUIV_BOX_LIST")
 rm -rf "$out/in"
 mkdir -p "$out/in"
 cp "$EQUIV_NETLIST" "$out/in/net.v"
@@ -29,7 +31,7 @@ for define in $EQUIV_DEFINES; do
 done
 # shellcheck disable=SC2086
 if ! gatesyn ref --top "$EQUIV_TOP" $boxes $defines --findings in/findings.txt \
-  -o in/ref.v -F "$list" > ref.log 2>&1; then
+  -o in/ref.v -F "$list" -F "$box_list" > ref.log 2>&1; then
   tail -5 ref.log
   exit 1
 fi
