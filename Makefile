@@ -204,7 +204,7 @@ equiv-%:
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "equiv: no routed netlist of $*"; exit 1; }
 	@set -- $$(echo $(PNR_SIZE) | tr : ' '); mkdir -p $(PNR_OUT)/$*/equiv; start=$$(date +%s); \
 	  EQUIV_OUT=$(PNR_OUT)/$*/equiv EQUIV_TOP=$* EQUIV_NETLIST=$(PNR_RESULTS)/6_final.v \
-	  EQUIV_STAGES=$(PNR_OUT)/$*/stages EQUIV_LIST=$(RTL_F) EQUIV_BOXES="$(MACROS)" EQUIV_LIBS="$(WC_LIBS)" \
+	  EQUIV_STAGES=$(PNR_OUT)/$*/stages EQUIV_LIST=$(RTL_F) EQUIV_BOX_LIST=$(MODEL_F) EQUIV_BOXES="$(MACROS)" EQUIV_LIBS="$(WC_LIBS)" \
 	  EQUIV_DEFINES="SQS_NUM_TAGS=$$1 SQS_NUM_IOQ=$$2 SQS_NUM_DMA=$$3" $(EQUIV_CMD); status=$$?; \
 	  echo $$status > $(PNR_OUT)/$*/equiv/status; \
 	  echo $$(( $$(date +%s) - start )) > $(PNR_OUT)/$*/equiv/seconds; exit $$status
