@@ -119,7 +119,7 @@ file                   code                    reason
                        reset state cases
 ``sqs_tag.sv``         ``default`` of the      the register is loaded only with
                        lane kind case          the five named kinds
-``sqs_tdn.sv``         ``default`` of the      the register is loaded only with
+``sqs_tdn_head.sv``    ``default`` of the      the register is loaded only with
                        head state case         its ten named states
 ``sqs_tdn_slot.sv``    ``default`` of the      the register is loaded only with
                        slot state case         its eleven named states

@@ -5,6 +5,7 @@ sqs_qctx.sv
 sqs_rst.sv
 sqs_tdn_slot.sv
 sqs_tdn_qf.sv
+sqs_tdn_head.sv
 sqs_tdn.sv
 sqs_dmq_tap.sv
 sqs_dmq.sv

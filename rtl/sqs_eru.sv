@@ -168,6 +168,7 @@ module sqs_eru
   logic        [    NUM_Q-1:0]               cq_busy;
   logic                                      cq_any_busy;
   logic                                      qctl_space;
+  logic                                      ctx_busy;
 
   // queue commands from teardown
   logic                                      cre_sq_valid;
@@ -422,6 +423,7 @@ module sqs_eru
       .o_sq_cqid           (sq_cqid),
       .o_sq_fenced         (sq_fenced),
       .o_cq_state          (cq_state),
+      .o_ctx_busy          (ctx_busy),
       .i_cqe_valid         (o_cqe_valid),
       .i_cqe_ready         (i_cqe_ready),
       .i_cqe_cqid          (o_cqe_cqid),
@@ -506,6 +508,7 @@ module sqs_eru
       .i_cq_state          (cq_state),
       .i_cq_busy           (cq_busy),
       .i_qctl_space        (qctl_space),
+      .i_ctx_busy          (ctx_busy),
       .o_walk_start        (walk_start),
       .o_walk_sqid         (walk_sqid),
       .o_walk_find         (walk_find),

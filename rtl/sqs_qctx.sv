@@ -41,6 +41,7 @@ module sqs_qctx
     output logic    [NUM_Q-1:0][  QID_W-1:0] o_sq_cqid,
     output logic    [NUM_Q-1:0]              o_sq_fenced,
     output qstate_e [NUM_Q-1:0]              o_cq_state,
+    output logic                             o_ctx_busy,
 
     // completions posted and their write responses
     input  logic             i_cqe_valid,
@@ -124,6 +125,11 @@ module sqs_qctx
 
   // context updates
   assign fack_take = i_fack_valid && fack_ready_r;
+
+  // A command taken here reaches the states and the space flag at the next
+  // edge, so the view is settled in every cycle that takes none.
+  assign o_ctx_busy = i_cre_sq_valid || i_cre_cq_valid || i_del_sq_start_valid
+      || i_del_sq_end_valid || i_del_cq_valid || i_ctrl_clear || i_adm_load;
 
   always_comb begin
     sq_state_nxt  = sq_state_r;
@@ -416,6 +422,55 @@ module sqs_qctx
   logic qctl_space_before_r;
   always @(posedge i_clk) qctl_space_before_r <= qctl_space_r;
 
+  // commands of the last cycle, for the settled view checks
+  logic awake_before_r;
+  logic cre_sq_before_r;
+  logic cre_cq_before_r;
+  logic del_sq_start_before_r;
+  logic del_sq_end_before_r;
+  logic del_cq_before_r;
+  logic clear_before_r;
+  logic [QID_W-1:0] cre_sq_qid_before_r;
+  logic [QID_W-1:0] cre_cq_qid_before_r;
+  logic [QID_W-1:0] del_sq_start_qid_before_r;
+  logic [QID_W-1:0] del_sq_end_qid_before_r;
+  logic [QID_W-1:0] del_cq_qid_before_r;
+  logic view_shows_commands;
+  always @(posedge i_clk) begin
+    awake_before_r <= i_rst_n;
+    cre_sq_before_r <= i_cre_sq_valid;
+    cre_cq_before_r <= i_cre_cq_valid;
+    del_sq_start_before_r <= i_del_sq_start_valid;
+    del_sq_end_before_r <= i_del_sq_end_valid;
+    del_cq_before_r <= i_del_cq_valid;
+    clear_before_r <= i_ctrl_clear;
+    cre_sq_qid_before_r <= i_cre_sq_sqid;
+    cre_cq_qid_before_r <= i_cre_cq_cqid;
+    del_sq_start_qid_before_r <= i_del_sq_start_sqid;
+    del_sq_end_qid_before_r <= i_del_sq_end_sqid;
+    del_cq_qid_before_r <= i_del_cq_cqid;
+  end
+  always_comb begin
+    view_shows_commands = 1'b1;
+    if (!clear_before_r) begin
+      if (cre_sq_before_r && qid_ok(cre_sq_qid_before_r)) begin
+        view_shows_commands &= sq_state_r[cre_sq_qid_before_r] == Q_ACTIVE;
+      end
+      if (cre_cq_before_r && qid_ok(cre_cq_qid_before_r)) begin
+        view_shows_commands &= cq_state_r[cre_cq_qid_before_r] == Q_ACTIVE;
+      end
+      if (del_sq_start_before_r && qid_ok(del_sq_start_qid_before_r)) begin
+        view_shows_commands &= sq_state_r[del_sq_start_qid_before_r] == Q_DRAINING;
+      end
+      if (del_sq_end_before_r && qid_ok(del_sq_end_qid_before_r)) begin
+        view_shows_commands &= sq_state_r[del_sq_end_qid_before_r] == Q_DELETED;
+      end
+      if (del_cq_before_r && qid_ok(del_cq_qid_before_r)) begin
+        view_shows_commands &= cq_state_r[del_cq_qid_before_r] == Q_DELETED;
+      end
+    end
+  end
+
   logic qctl_stall;
   assign qctl_stall = qctl_valid_r && !i_qctl_ready && !i_ctrl_clear;
 
@@ -454,6 +509,9 @@ module sqs_qctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) qctl_stall |=> o_qctl_valid);
   a_qctl_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) qctl_stall |=> $stable(qctl_head));
+  a_qctl_space_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      awake_before_r |-> qctl_space_r == (qctl_count_r <= QCTL_SPACE_LIMIT));
   a_qctl_valid_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) qctl_valid_r == (qctl_count_r != '0));
 
@@ -470,6 +528,10 @@ module sqs_qctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cqp_take |-> cqp_bid_owed);
   a_cpl_count_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cqp_take_r |-> cpl_count_in_bounds);
+  // the busy flag covers every cycle in which the view lags a command
+  a_view_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) awake_before_r |-> view_shows_commands);
+
   a_busy_matches_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cq_busy_r == cq_busy_from_count);
 `endif

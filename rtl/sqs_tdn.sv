@@ -39,6 +39,7 @@ module sqs_tdn
     input qstate_e [NUM_Q-1:0]            i_cq_state,
     input logic    [NUM_Q-1:0]            i_cq_busy,
     input logic                           i_qctl_space,
+    input logic                           i_ctx_busy,
 
     output logic   [NUM_WALK-1:0]            o_walk_start,
     output logic   [NUM_WALK-1:0][QID_W-1:0] o_walk_sqid,
@@ -70,23 +71,8 @@ module sqs_tdn
   localparam int QID_SPAN = 2 ** QID_W;
   localparam int DONE_IDX_W = $clog2(NUM_DONE_SRC);
 
-  // Queue state is read from the queue context flops, which show a pulse
-  // one cycle after it leaves here, and the queue-control space flag may lag
-  // one more. Decisions that read either wait this many cycles after a pulse.
-  localparam logic [1:0] QUIET_CYCLES = 2'd3;
-
-  typedef enum logic [3:0] {
-    H_EMPTY     = 4'd0,
-    H_LOOKUP    = 4'd1,
-    H_DECIDE    = 4'd2,
-    H_CQ_MATCH  = 4'd3,
-    H_CQ_REDUCE = 4'd4,
-    H_CQ_CHECK  = 4'd5,
-    H_CQ_DRAIN  = 4'd6,
-    H_ENG_REQ   = 4'd7,
-    H_ENG_WAIT  = 4'd8,
-    H_REPORT    = 4'd9
-  } head_state_e;
+  // lookup stages of the bound SQ check, the deepest read of the queue view
+  localparam int LOOKUP_DEPTH = 2;
 
   typedef enum logic [2:0] {
     P_NONE      = 3'd0,
@@ -127,7 +113,8 @@ module sqs_tdn
   logic        [       QID_W-1:0]               pulse_sqid_nxt;
   logic        [       QID_W-1:0]               pulse_cqid_r;
   logic        [       QID_W-1:0]               pulse_cqid_nxt;
-  logic        [             1:0]               quiet_r;
+  logic        [LOOKUP_DEPTH-1:0]               view_busy_r;
+  logic                                         view_settled;
   logic                                         decide_ok;
   logic                                         pulse_free;
 
@@ -170,30 +157,23 @@ module sqs_tdn
   logic        [    QID_SPAN-1:0]               cq_busy_all;
 
   // head command
-  head_state_e                                  head_state_r;
-  head_state_e                                  head_state_nxt;
-  fw_op_e                                       head_op_r;
-  logic        [    TICKET_W-1:0]               head_ticket_r;
-  logic        [       QID_W-1:0]               head_sqid_r;
-  logic        [       QID_W-1:0]               head_cqid_r;
-  logic        [       CID_W-1:0]               head_cid_r;
-  logic        [        DE_W-1:0]               head_de_r;
-  logic        [       QID_W-1:0]               head_qid_r;
-  fw_result_e                                   head_result_r;
-  fw_result_e                                   head_result_nxt;
+  logic                                         head_empty;
+  logic                                         head_cre_sq;
+  logic                                         head_cre_cq;
+  logic                                         head_del_sq;
+  logic                                         head_del_cq;
   pulse_e                                       head_pulse;
   logic                                         head_start;
   logic                                         head_turn;
   logic                                         head_claims_slot;
-  logic                                         sq_in_range_r;
-  logic                                         sq_ok_r;
-  logic                                         cq_ok_r;
-  logic                                         eng_ok_r;
-  qstate_e                                      sq_now_r;
-  qstate_e                                      cq_now_r;
-  logic                                         cq_busy_now_r;
-  logic        [       NUM_Q-1:0]               bound_match_r;
-  logic                                         bound_live_r;
+  fw_op_e                                       head_op;
+  logic        [    TICKET_W-1:0]               head_ticket;
+  logic        [       QID_W-1:0]               head_sqid;
+  logic        [       QID_W-1:0]               head_cqid;
+  logic        [       CID_W-1:0]               head_cid;
+  logic                                         head_report_req;
+  fw_result_e                                   head_report_result;
+  logic        [       QID_W-1:0]               head_report_qid;
 
   // queue faults
   logic                                         qf_valid;
@@ -232,7 +212,7 @@ module sqs_tdn
     peek_needs_slot_r <= cmd_needs_slot;
   end
 
-  assign o_cmd_ready = (head_state_r == H_EMPTY) && credit_ok_r && !qf_turn
+  assign o_cmd_ready = head_empty && credit_ok_r && !qf_turn
       && (i_flush || slot_any_free || (peek_valid_r && decide_ok && !peek_needs_slot_r));
   assign cmd_take = i_cmd_valid && o_cmd_ready;
 
@@ -243,7 +223,7 @@ module sqs_tdn
   // decision rights
   assign qf_turn = qf_valid && qf_turn_r;
   assign head_turn = !qf_turn;
-  assign decide_ok = (quiet_r == '0) && !i_flush;
+  assign decide_ok = view_settled && !i_flush;
   assign pulse_free = i_qctl_space && (end_req == '0);
 
   // queue views over every QID value, so that a command field of any value
@@ -263,215 +243,70 @@ module sqs_tdn
     end
   end
 
-  // head lookups
-  always_ff @(posedge i_clk) begin
-    sq_now_r <= sq_state_all[head_sqid_r];
-    cq_now_r <= cq_state_all[head_cqid_r];
-    cq_busy_now_r <= cq_busy_all[head_cqid_r];
-  end
-
-  // bound sq check for delete cq, one register stage per step
-  always_ff @(posedge i_clk) begin
-    for (int q = 0; q < NUM_Q; q++) begin
-      bound_match_r[q] <= (i_sq_cqid[q] == head_cqid_r)
-          && (i_sq_state[q] == Q_ACTIVE || i_sq_state[q] == Q_DRAINING);
-    end
-    bound_live_r <= bound_match_r != '0;
-  end
-
-  // head command
-  always_comb begin
-    head_state_nxt = head_state_r;
-    head_result_nxt = head_result_r;
-    head_pulse = P_NONE;
-    head_start = 1'b0;
-
-    case (head_state_r)
-      H_EMPTY: begin
-        if (cmd_take) begin
-          head_state_nxt = i_flush ? H_REPORT : H_LOOKUP;
-          if (i_flush) begin
-            head_result_nxt = RES_FLUSHED;
-          end
-        end
-      end
-
-      H_DECIDE: begin
-        if (head_turn && decide_ok) begin
-          case (head_op_r)
-            OP_CREATE_CQ: begin
-              if (!cq_ok_r || !(cq_now_r == Q_IDLE || cq_now_r == Q_DELETED)) begin
-                head_state_nxt  = H_REPORT;
-                head_result_nxt = RES_INVALID;
-              end else if (pulse_free) begin
-                head_pulse = P_CRE_CQ;
-                head_state_nxt = H_REPORT;
-                head_result_nxt = RES_OK;
-              end
-            end
-
-            OP_CREATE_SQ: begin
-              if (!sq_ok_r || !cq_ok_r) begin
-                head_state_nxt  = H_REPORT;
-                head_result_nxt = RES_INVALID;
-              end else if (sq_now_r == Q_ACTIVE || sq_now_r == Q_DRAINING) begin
-                head_state_nxt  = H_REPORT;
-                head_result_nxt = RES_REFUSED;
-              end else if (cq_now_r != Q_ACTIVE) begin
-                head_state_nxt  = H_REPORT;
-                head_result_nxt = RES_INVALID;
-              end else if (pulse_free) begin
-                head_pulse = P_CRE_SQ;
-                head_state_nxt = H_REPORT;
-                head_result_nxt = RES_OK;
-              end
-            end
-
-            OP_DELETE_SQ: begin
-              if (!sq_ok_r) begin
-                head_state_nxt  = H_REPORT;
-                head_result_nxt = RES_INVALID;
-              end else if (sq_now_r == Q_DRAINING) begin
-                head_state_nxt  = H_REPORT;
-                head_result_nxt = RES_REFUSED;
-              end else if (sq_now_r != Q_ACTIVE) begin
-                head_state_nxt  = H_REPORT;
-                head_result_nxt = RES_OK;
-              end else if (slot_any_free && pulse_free) begin
-                head_pulse = P_DEL_START;
-                head_start = 1'b1;
-                head_state_nxt = H_EMPTY;
-              end
-            end
-
-            OP_DELETE_CQ: begin
-              if (!cq_ok_r || cq_now_r != Q_ACTIVE) begin
-                head_state_nxt  = H_REPORT;
-                head_result_nxt = RES_INVALID;
-              end else begin
-                head_state_nxt = H_CQ_MATCH;
-              end
-            end
-
-            OP_ABORT: begin
-              if (!sq_in_range_r || sq_now_r != Q_ACTIVE) begin
-                head_state_nxt  = H_REPORT;
-                head_result_nxt = RES_NOT_FOUND;
-              end else if (slot_any_free) begin
-                head_start = 1'b1;
-                head_state_nxt = H_EMPTY;
-              end
-            end
-
-            OP_RESET_ENGINE: begin
-              if (eng_ok_r) begin
-                head_state_nxt = H_ENG_REQ;
-              end else begin
-                head_state_nxt  = H_REPORT;
-                head_result_nxt = RES_INVALID;
-              end
-            end
-
-            default: begin
-              head_state_nxt  = H_REPORT;
-              head_result_nxt = RES_INVALID;
-            end
-          endcase
-        end
-      end
-
-      H_LOOKUP: head_state_nxt = H_DECIDE;
-
-      H_CQ_MATCH: head_state_nxt = H_CQ_REDUCE;
-
-      H_CQ_REDUCE: head_state_nxt = H_CQ_CHECK;
-
-      H_CQ_CHECK: begin
-        if (head_turn && decide_ok) begin
-          if (bound_live_r) begin
-            head_state_nxt  = H_REPORT;
-            head_result_nxt = RES_REFUSED;
-          end else begin
-            head_state_nxt = H_CQ_DRAIN;
-          end
-        end
-      end
-
-      H_CQ_DRAIN: begin
-        if (head_turn && decide_ok && !cq_busy_now_r && pulse_free) begin
-          head_pulse = P_DEL_CQ;
-          head_state_nxt = H_REPORT;
-          head_result_nxt = RES_OK;
-        end
-      end
-
-      H_ENG_REQ: begin
-        if (i_eng_rst_ready) begin
-          head_state_nxt = H_ENG_WAIT;
-        end
-      end
-
-      H_ENG_WAIT: begin
-        if (i_eng_rst_done) begin
-          head_state_nxt  = H_REPORT;
-          head_result_nxt = RES_OK;
-        end
-      end
-
-      H_REPORT: begin
-        if (done_grant[HEAD_SRC]) begin
-          head_state_nxt = H_EMPTY;
-        end
-      end
-
-      default: ;
-    endcase
-
-    // a controller reset ends the command where it stands
-    if (i_flush && head_state_r != H_EMPTY) begin
-      if (head_state_r == H_REPORT && done_grant[HEAD_SRC]) begin
-        head_state_nxt = H_EMPTY;
-      end else begin
-        head_state_nxt  = H_REPORT;
-        head_result_nxt = RES_FLUSHED;
-      end
-      head_pulse = P_NONE;
-      head_start = 1'b0;
-    end
-  end
-
+  // view settling
+  // Decisions wait until no queue command has been in flight to the context
+  // flops for as long as the deepest lookup, so that every lookup they read
+  // is current. The head and the fault pick assert this.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_state_r  <= H_EMPTY;
-      head_result_r <= RES_OK;
+      view_busy_r <= '0;
     end else begin
-      head_state_r  <= head_state_nxt;
-      head_result_r <= head_result_nxt;
+      view_busy_r <= {view_busy_r[LOOKUP_DEPTH-2:0], i_ctx_busy};
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (cmd_take) begin
-      head_op_r     <= i_cmd_op;
-      head_ticket_r <= i_cmd_ticket;
-      head_sqid_r   <= i_cmd_sqid[QID_W-1:0];
-      head_cqid_r   <= i_cmd_cqid[QID_W-1:0];
-      head_cid_r    <= i_cmd_cid;
-      head_de_r     <= i_cmd_eng[DE_W-1:0];
-      sq_in_range_r <= qid_in_range(i_cmd_sqid);
-      sq_ok_r       <= qid_in_range(i_cmd_sqid) && (i_cmd_sqid != '0);
-      cq_ok_r       <= qid_in_range(i_cmd_cqid) && (i_cmd_cqid != '0);
-      eng_ok_r      <= int'(i_cmd_eng) < NUM_DE;
-      case (i_cmd_op)
-        OP_CREATE_CQ, OP_DELETE_CQ: head_qid_r <= i_cmd_cqid[QID_W-1:0];
-        OP_CREATE_SQ, OP_DELETE_SQ, OP_ABORT: head_qid_r <= i_cmd_sqid[QID_W-1:0];
-        default: head_qid_r <= '0;
-      endcase
-    end
-  end
+  assign view_settled = !i_ctx_busy && (view_busy_r == '0);
 
-  assign o_eng_rst_valid = (head_state_r == H_ENG_REQ) && !i_flush;
-  assign o_eng_rst_de = head_de_r;
+  // head command
+  sqs_tdn_head u_head (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (i_flush),
+      .i_cmd_take     (cmd_take),
+      .i_cmd_op       (i_cmd_op),
+      .i_cmd_ticket   (i_cmd_ticket),
+      .i_cmd_sqid     (i_cmd_sqid),
+      .i_cmd_cqid     (i_cmd_cqid),
+      .i_cmd_cid      (i_cmd_cid),
+      .i_cmd_eng      (i_cmd_eng),
+      .o_empty        (head_empty),
+      .o_claims_slot  (head_claims_slot),
+      .i_turn         (head_turn),
+      .i_decide_ok    (decide_ok),
+      .i_pulse_free   (pulse_free),
+      .i_slot_free    (slot_any_free),
+      .i_sq_state_all (sq_state_all),
+      .i_cq_state_all (cq_state_all),
+      .i_cq_busy_all  (cq_busy_all),
+      .i_sq_state     (i_sq_state),
+      .i_sq_cqid      (i_sq_cqid),
+      .o_cre_sq       (head_cre_sq),
+      .o_cre_cq       (head_cre_cq),
+      .o_del_sq       (head_del_sq),
+      .o_del_cq       (head_del_cq),
+      .o_start        (head_start),
+      .o_op           (head_op),
+      .o_ticket       (head_ticket),
+      .o_sqid         (head_sqid),
+      .o_cqid         (head_cqid),
+      .o_cid          (head_cid),
+      .o_report_req   (head_report_req),
+      .i_report_grant (done_grant[HEAD_SRC]),
+      .o_report_result(head_report_result),
+      .o_report_qid   (head_report_qid),
+      .o_eng_rst_valid(o_eng_rst_valid),
+      .i_eng_rst_ready(i_eng_rst_ready),
+      .o_eng_rst_de   (o_eng_rst_de),
+      .i_eng_rst_done (i_eng_rst_done)
+  );
+
+  always_comb begin
+    head_pulse = P_NONE;
+    if (head_cre_sq) head_pulse = P_CRE_SQ;
+    if (head_cre_cq) head_pulse = P_CRE_CQ;
+    if (head_del_sq) head_pulse = P_DEL_START;
+    if (head_del_cq) head_pulse = P_DEL_CQ;
+  end
 
   // queue fault pick
   sqs_tdn_qf u_qf (
@@ -489,11 +324,6 @@ module sqs_tdn
   always_ff @(posedge i_clk) begin
     qf_state_r <= sq_state_all[qf_qid];
   end
-
-  // A delete or abort taken with a slot free keeps that slot until it has
-  // decided, so a queue fault cannot leave it waiting outside the FIFO.
-  assign head_claims_slot = (head_state_r == H_LOOKUP || head_state_r == H_DECIDE)
-      && (head_op_r == OP_DELETE_SQ || head_op_r == OP_ABORT);
 
   // take the picked queue: tear it down if active, otherwise drop the fault
   always_comb begin
@@ -546,10 +376,10 @@ module sqs_tdn
       start_sqid   = qf_qid;
       start_cid    = '0;
     end else begin
-      start_op     = head_op_r;
-      start_ticket = head_ticket_r;
-      start_sqid   = head_sqid_r;
-      start_cid    = head_cid_r;
+      start_op     = head_op;
+      start_ticket = head_ticket;
+      start_sqid   = head_sqid;
+      start_cid    = head_cid;
     end
   end
 
@@ -591,7 +421,7 @@ module sqs_tdn
   always_comb begin
     end_grant = '0;
     end_grant_sqid = '0;
-    if ((quiet_r == '0) && i_qctl_space && !i_flush) begin
+    if (view_settled && i_qctl_space && !i_flush) begin
       end_grant = end_req & (~end_req + 1'b1);
     end
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -609,8 +439,8 @@ module sqs_tdn
       pulse_sqid_nxt = end_grant_sqid;
     end else if (head_pulse != P_NONE) begin
       pulse_nxt = head_pulse;
-      pulse_sqid_nxt = head_sqid_r;
-      pulse_cqid_nxt = head_cqid_r;
+      pulse_sqid_nxt = head_sqid;
+      pulse_cqid_nxt = head_cqid;
     end else if (qf_start) begin
       pulse_nxt = P_DEL_START;
       pulse_sqid_nxt = qf_qid;
@@ -620,14 +450,8 @@ module sqs_tdn
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pulse_r <= P_NONE;
-      quiet_r <= '0;
     end else begin
       pulse_r <= pulse_nxt;
-      if (pulse_nxt != P_NONE) begin
-        quiet_r <= QUIET_CYCLES;
-      end else if (quiet_r != '0) begin
-        quiet_r <= quiet_r - 1'b1;
-      end
     end
   end
 
@@ -649,7 +473,7 @@ module sqs_tdn
   assign o_del_cq_cqid = pulse_cqid_r;
 
   // done entries, round robin into an output slice
-  assign done_req = {head_state_r == H_REPORT, slot_done_req};
+  assign done_req = {head_report_req, slot_done_req};
   assign done_grant = done_load ? done_arb_grant : '0;
   assign slot_done_grant = done_grant[NUM_SLOTS-1:0];
 
@@ -666,10 +490,10 @@ module sqs_tdn
   );
 
   always_comb begin
-    done_entry.ticket = head_ticket_r;
-    done_entry.op     = head_op_r;
-    done_entry.result = head_result_r;
-    done_entry.qid    = head_qid_r;
+    done_entry.ticket = head_ticket;
+    done_entry.op     = head_op;
+    done_entry.result = head_report_result;
+    done_entry.qid    = head_report_qid;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (done_arb_grant[s]) begin
         done_entry.ticket = slot_done_ticket[s];
@@ -711,10 +535,7 @@ module sqs_tdn
   end
 
 `ifndef SYNTHESIS
-  logic eng_rst_stall;
   logic qctl_space_q;
-
-  assign eng_rst_stall = o_eng_rst_valid && !i_eng_rst_ready;
 
   always_ff @(posedge i_clk) begin
     qctl_space_q <= i_qctl_space;
@@ -736,14 +557,6 @@ module sqs_tdn
       i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
       {i_cmd_op, i_cmd_sqid}
   ));
-  a_head_finds_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_state_r == H_DECIDE && decide_ok && sq_now_r == Q_ACTIVE
-      && ((head_op_r == OP_DELETE_SQ && sq_ok_r) || (head_op_r == OP_ABORT && sq_in_range_r))
-      |-> slot_any_free);
-  a_eng_rst_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      eng_rst_stall |=> o_eng_rst_valid || i_flush);
   a_pulse_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pulse_r != P_NONE |-> qctl_space_q);
   a_del_start_active :
@@ -762,6 +575,9 @@ module sqs_tdn
   a_del_cq_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_del_cq_valid |-> cq_state_all[o_del_cq_cqid] == Q_ACTIVE && !cq_busy_all[o_del_cq_cqid]);
+  a_qf_state_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      qf_turn && decide_ok && qf_pend |-> qf_state_r == sq_state_all[qf_qid]);
   a_one_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_start));
   a_admin_sq_kept :

@@ -12,7 +12,7 @@ coverage_off -file "*/sqs_dmq.sv" -lines 345
 coverage_off -file "*/sqs_tag.sv" -lines 794-795
 
 // the head and slot state registers are loaded only with their named states
-coverage_off -file "*/sqs_tdn.sv" -lines 427
+coverage_off -file "*/sqs_tdn_head.sv" -lines 263
 coverage_off -file "*/sqs_tdn_slot.sv" -lines 169
 
 // The 32-bit age of a queue saturates only after 2^32 cycles without a
