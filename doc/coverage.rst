@@ -121,8 +121,8 @@ file                   code                    reason
                        lane kind case          the five named kinds
 ``sqs_tdn_head.sv``    ``default`` of the      the register is loaded only with
                        head state case         its ten named states
-``sqs_tdn_slot.sv``    ``default`` of the      the register is loaded only with
-                       slot state case         its eleven named states
+``sqs_tdn_slot.sv``    ``default`` of the      the three-bit state uses all
+                       slot state case         eight codes
 ``sqs_evt_qwdg.sv``    saturation of the age   reached only after 2\ :sup:`32`
                        count                   cycles without a completion, and
                                                the age is kept in a RAM that a

@@ -564,14 +564,14 @@ Teardown of an SQ
 
 A delete slot makes the SQ draining, sends the fence and starts a delete walk
 (cause SQ_DELETED) at once, so tags that are QUEUED or at count 0 are freed
-even while the fetch engine waits for a free tag. After the fence acknowledge
-it runs a second delete walk, which takes the commands inserted in the
-meantime. Tags with bursts in flight become ABORTING and get a cancel, and
-each leaves the list when its count reaches 0. The slot then waits for the
-list to be empty and for every completion that entered the completion buffer
-before that to be taken by the CQ post engine, makes the SQ deleted and writes
-the done entry. Firmware must post the host's Delete completion only after it
-has read that entry.
+even while the fetch engine waits for a free tag. After the fence acknowledge,
+once every insert taken up to it is in the SQ's list, it runs a second delete
+walk, which takes the commands inserted in the meantime. Tags with bursts in
+flight become ABORTING and get a cancel, and each leaves the list when its
+count reaches 0. The slot then waits until the list is empty and every
+completion of the SQ has been taken by the CQ post engine, makes the SQ
+deleted and writes the done entry. Firmware must post the host's Delete
+completion only after it has read that entry.
 
 A queue fault (from event handling) runs the same teardown with cause
 QUEUE_FAULT, leaves the SQ deleted and writes an unsolicited done entry with
@@ -680,9 +680,11 @@ Shutdown
 
 A CC write with SHN = 01 (normal) in READY sets SHST to 01 and raises
 ``o_gfence``. Once ``i_gfence_ack`` is high, the block waits until the table
-is empty, no completion waits on ``o_cqe`` and every CQ's completion count is
-0, all for 4 cycles in a row, then sets SHST to 10 (SHN_DONE). If that has not happened within ``SHN_TIMEOUT`` cycles of the
-fence acknowledge, the rest is handled as an abrupt shutdown.
+is empty with no insert still being entered, every completion has been taken
+on ``o_cqe`` and every CQ's completion count is 0, all for 4 cycles in a row,
+then sets SHST to 10 (SHN_DONE). If that has not happened within
+``SHN_TIMEOUT`` cycles of the fence acknowledge, the rest is handled as an
+abrupt shutdown.
 
 A CC write with SHN = 10 (abrupt) in READY or SHN_WAIT sets SHST to 01,
 raises ``o_gfence``, starts silent mode and raises every quiesce request. Once
@@ -957,19 +959,18 @@ sqs_tdn to sqs_tag           ``walk_start[s]`` pulse with SQID, find flag,
                              ``walk_found[s]``; one walk per slot at a time
 sqs_tag to sqs_tdn, sqs_evt  ``q_live`` (list not empty), ``q_wdg_live``,
                              ``q_cpl`` pulse with SQID on every completion
-                             emitted, ``table_empty``, ``cqe_count``
-                             (completion buffer occupancy)
-sqs_tag to sqs_tdn           ``sq_ins_busy[q]``, high in the cycle after an
+                             emitted, ``table_empty``
+sqs_tag to sqs_tdn, sqs_rst  ``sq_ins_busy[q]``, high in the cycle after an
                              insert for SQ q is accepted (its stage 2). From
                              the next cycle the tag is counted in ``q_live``
                              and a walk started then visits it.
-sqs_tag to sqs_tdn, sqs_rst  ``sq_cpl_busy[q]``, high from the stage 2 that
+sqs_tag to sqs_tdn           ``sq_cpl_busy[q]``, high from the stage 2 that
                              ends a tag of SQ q with a completion until the
                              cycle that completion is taken on ``o_cqe``,
                              inclusive. A tag in stage 2 is still counted in
                              ``q_live``, so the two together show the command
                              without a gap.
-sqs_tag to sqs_tdn, sqs_rst  ``cpl_busy``, any bit of ``sq_cpl_busy``
+sqs_tag to sqs_rst           ``cpl_busy``, any bit of ``sq_cpl_busy``
 sqs_evt to sqs_tag           abort stream (tag, generation, cause)
 sqs_dmq to sqs_tag           ``de_hold`` per data engine
 sqs_rst to sqs_tag           ``silent`` level, ``tbl_clear`` pulse answered

@@ -199,7 +199,7 @@ module sqs_eru
   logic        [    QID_W-1:0]               q_cpl_sqid;
   logic                                      table_empty;
   logic                                      clear_done;
-  logic        [          2:0]               cqe_count;
+  logic        [          2:0]               unused_cqe_count;
   logic        [    NUM_Q-1:0]               tag_sq_ins_busy;
   logic        [    NUM_Q-1:0]               tag_sq_cpl_busy;
   logic                                      tag_cpl_busy;
@@ -354,7 +354,7 @@ module sqs_eru
       .o_cqe_sqid           (o_cqe_sqid),
       .o_cqe_cid            (o_cqe_cid),
       .o_cqe_status         (o_cqe_status),
-      .o_cqe_count          (cqe_count),
+      .o_cqe_count          (unused_cqe_count),
       .i_sq_state           (sq_state),
       .i_sq_epoch           (sq_epoch),
       .i_sq_cqid            (sq_cqid),
@@ -472,6 +472,8 @@ module sqs_eru
       .i_reset_seq_done(reset_seq_done),
       .i_all_drained   (all_drained),
       .i_table_empty   (table_empty),
+      .i_sq_ins_busy   (tag_sq_ins_busy),
+      .i_cpl_busy      (tag_cpl_busy),
       .i_cq_any_busy   (cq_any_busy),
       .i_shn_timeout   (shn_timeout),
       .i_fatal         (fatal),
@@ -523,8 +525,8 @@ module sqs_eru
       .i_walk_done         (walk_done),
       .i_walk_found        (walk_found),
       .i_q_live            (q_live),
-      .i_cqe_count         (cqe_count),
-      .i_cqe_pop           (o_cqe_valid & i_cqe_ready),
+      .i_sq_ins_busy       (tag_sq_ins_busy),
+      .i_sq_cpl_busy       (tag_sq_cpl_busy),
       .o_eng_rst_valid     (eng_rst_valid),
       .i_eng_rst_ready     (eng_rst_ready),
       .o_eng_rst_de        (eng_rst_de),

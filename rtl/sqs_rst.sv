@@ -32,18 +32,20 @@ module sqs_rst
     output logic [11:0] o_adm_cq_size,
 
     // sequencing of the other units
-    output logic o_silent,
-    output logic o_tbl_clear,
-    input  logic i_clear_done,
-    output logic o_q_clear,
-    output logic o_adm_load,
-    output logic o_resetting,
-    output logic o_quiesce_all,
-    output logic o_reset_seq,
-    input  logic i_reset_seq_done,
-    input  logic i_all_drained,
-    input  logic i_table_empty,
-    input  logic i_cq_any_busy,
+    output logic             o_silent,
+    output logic             o_tbl_clear,
+    input  logic             i_clear_done,
+    output logic             o_q_clear,
+    output logic             o_adm_load,
+    output logic             o_resetting,
+    output logic             o_quiesce_all,
+    output logic             o_reset_seq,
+    input  logic             i_reset_seq_done,
+    input  logic             i_all_drained,
+    input  logic             i_table_empty,
+    input  logic [NUM_Q-1:0] i_sq_ins_busy,
+    input  logic             i_cpl_busy,
+    input  logic             i_cq_any_busy,
 
     // firmware settings and fatal events
     input logic [TIMEOUT_W-1:0] i_shn_timeout,
@@ -58,9 +60,8 @@ module sqs_rst
   localparam int CC_EN_BIT = 0;
   localparam int CSTS_NSSRO_BIT = 4;
 
-  // The last completion of a shutdown can sit between the table and the
-  // completion port for a cycle or two, where neither the table nor the
-  // completion counts show it, so the idle condition must hold this long.
+  // The idle condition of a normal shutdown must hold this many cycles in a
+  // row. The condition alone is exact, so this is only the specified rule.
   localparam int SHN_SETTLE = 4;
   localparam int SETTLE_W = $clog2(SHN_SETTLE + 1);
   localparam int TIMER_HALF_W = TIMEOUT_W / 2;
@@ -194,7 +195,9 @@ module sqs_rst
   // shutdown requests
   assign shn_normal_req = write_cc && i_hreg_data[CC_EN_BIT] && write_shn == SHN_NORMAL;
   assign shn_abrupt_req = write_cc && i_hreg_data[CC_EN_BIT] && write_shn == SHN_ABRUPT;
-  assign shn_idle = i_table_empty && !i_cq_any_busy;
+  // Inserts still in the table's insert lane, completions between the table
+  // and the completion port, and completions posted but not yet written.
+  assign shn_idle = i_table_empty && (i_sq_ins_busy == '0) && !i_cpl_busy && !i_cq_any_busy;
   assign shn_settled = shn_idle && shn_settle_r == SETTLE_W'(SHN_SETTLE - 1);
 
   // The timer runs as two halves with a registered borrow to keep the

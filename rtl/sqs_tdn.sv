@@ -50,8 +50,8 @@ module sqs_tdn
     input  logic   [NUM_WALK-1:0]            i_walk_found,
 
     input logic [NUM_Q-1:0] i_q_live,
-    input logic [      2:0] i_cqe_count,
-    input logic             i_cqe_pop,
+    input logic [NUM_Q-1:0] i_sq_ins_busy,
+    input logic [NUM_Q-1:0] i_sq_cpl_busy,
 
     output logic            o_eng_rst_valid,
     input  logic            i_eng_rst_ready,
@@ -154,6 +154,8 @@ module sqs_tdn
   qstate_e     [    QID_SPAN-1:0]               cq_state_all;
   logic        [    QID_SPAN-1:0]               sq_fenced_all;
   logic        [    QID_SPAN-1:0]               q_live_all;
+  logic        [    QID_SPAN-1:0]               ins_busy_all;
+  logic        [    QID_SPAN-1:0]               cpl_busy_all;
   logic        [    QID_SPAN-1:0]               cq_busy_all;
 
   // head command
@@ -233,12 +235,16 @@ module sqs_tdn
     cq_state_all = '0;
     sq_fenced_all = '0;
     q_live_all = '0;
+    ins_busy_all = '0;
+    cpl_busy_all = '0;
     cq_busy_all = '0;
     for (int q = 0; q < NUM_Q; q++) begin
       sq_state_all[q] = i_sq_state[q];
       cq_state_all[q] = i_cq_state[q];
       sq_fenced_all[q] = i_sq_fenced[q];
       q_live_all[q] = i_q_live[q];
+      ins_busy_all[q] = i_sq_ins_busy[q];
+      cpl_busy_all[q] = i_sq_cpl_busy[q];
       cq_busy_all[q] = i_cq_busy[q];
     end
   end
@@ -403,8 +409,8 @@ module sqs_tdn
         .i_walk_found  (i_walk_found[s]),
         .i_sq_fenced   (sq_fenced_all),
         .i_q_live      (q_live_all),
-        .i_cqe_count   (i_cqe_count),
-        .i_cqe_pop     (i_cqe_pop),
+        .i_sq_ins_busy (ins_busy_all),
+        .i_sq_cpl_busy (cpl_busy_all),
         .o_end_req     (end_req[s]),
         .o_end_sqid    (end_sqid[s]),
         .i_end_grant   (end_grant[s]),

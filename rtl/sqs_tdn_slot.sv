@@ -24,8 +24,8 @@ module sqs_tdn_slot
 
     input logic [QID_SPAN-1:0] i_sq_fenced,
     input logic [QID_SPAN-1:0] i_q_live,
-    input logic [         2:0] i_cqe_count,
-    input logic                i_cqe_pop,
+    input logic [QID_SPAN-1:0] i_sq_ins_busy,
+    input logic [QID_SPAN-1:0] i_sq_cpl_busy,
 
     output logic             o_end_req,
     output logic [QID_W-1:0] o_end_sqid,
@@ -39,24 +39,15 @@ module sqs_tdn_slot
     output logic       [   QID_W-1:0] o_done_qid
 );
 
-  // Inserts taken just before the fence acknowledge may still be in the
-  // table's insert lane, so the second walk waits this long after the fence.
-  localparam logic [3:0] FENCE_SETTLE = 4'd8;
-  // Lets the completion buffer count catch up with the list becoming empty.
-  localparam logic [3:0] EMPTY_SETTLE = 4'd2;
-
-  typedef enum logic [3:0] {
-    S_IDLE   = 4'd0,
-    S_WALK1  = 4'd1,
-    S_FENCE  = 4'd2,
-    S_FENCED = 4'd3,
-    S_WALK2  = 4'd4,
-    S_EMPTY  = 4'd5,
-    S_SETTLE = 4'd6,
-    S_CQE    = 4'd7,
-    S_END    = 4'd8,
-    S_FIND   = 4'd9,
-    S_REPORT = 4'd10
+  typedef enum logic [2:0] {
+    S_IDLE   = 3'd0,
+    S_WALK1  = 3'd1,
+    S_FENCE  = 3'd2,
+    S_WALK2  = 3'd3,
+    S_EMPTY  = 3'd4,
+    S_END    = 3'd5,
+    S_FIND   = 3'd6,
+    S_REPORT = 3'd7
   } slot_state_e;
 
   slot_state_e                state_r;
@@ -67,23 +58,21 @@ module sqs_tdn_slot
   logic        [   CID_W-1:0] cid_r;
   fw_result_e                 result_r;
   fw_result_e                 result_nxt;
-  logic        [         3:0] wait_r;
-  logic        [         3:0] wait_nxt;
-  logic        [         3:0] remaining_r;
-  logic        [         3:0] remaining_nxt;
   logic                       walk_start_r;
   logic                       walk_start_nxt;
   logic                       fenced;
   logic                       live;
+  logic                       inserting;
+  logic                       completing;
 
-  assign fenced = i_sq_fenced[sqid_r];
-  assign live   = i_q_live[sqid_r];
+  assign fenced     = i_sq_fenced[sqid_r];
+  assign live       = i_q_live[sqid_r];
+  assign inserting  = i_sq_ins_busy[sqid_r];
+  assign completing = i_sq_cpl_busy[sqid_r];
 
   always_comb begin
     state_nxt = state_r;
     result_nxt = result_r;
-    wait_nxt = (wait_r != '0) ? wait_r - 1'b1 : wait_r;
-    remaining_nxt = remaining_r;
     walk_start_nxt = 1'b0;
 
     case (state_r)
@@ -101,15 +90,10 @@ module sqs_tdn_slot
         end
       end
 
+      // Inserts taken up to the fence acknowledge may still be in the
+      // table's insert lane, so the second walk starts once they are listed.
       S_FENCE: begin
-        if (fenced) begin
-          state_nxt = S_FENCED;
-          wait_nxt  = FENCE_SETTLE;
-        end
-      end
-
-      S_FENCED: begin
-        if (wait_r == '0) begin
+        if (fenced && !inserting) begin
           state_nxt = S_WALK2;
           walk_start_nxt = 1'b1;
         end
@@ -121,28 +105,11 @@ module sqs_tdn_slot
         end
       end
 
-      // aborting tags leave the list as their bursts drain
+      // aborting tags leave the list as their bursts drain, and their
+      // completions must reach the cq post engine before the end
       S_EMPTY: begin
-        if (!live) begin
-          state_nxt = S_SETTLE;
-          wait_nxt  = EMPTY_SETTLE;
-        end
-      end
-
-      // The two completion buffers are merged round robin, so an entry that
-      // is in the buffer now leaves within twice the current occupancy.
-      S_SETTLE: begin
-        if (wait_r == '0) begin
-          state_nxt = S_CQE;
-          remaining_nxt = (i_cqe_count == '0) ? '0 : {i_cqe_count, 1'b0} - 4'(i_cqe_pop);
-        end
-      end
-
-      S_CQE: begin
-        if (remaining_r == '0 || i_cqe_count == '0) begin
+        if (!live && !completing) begin
           state_nxt = S_END;
-        end else if (i_cqe_pop) begin
-          remaining_nxt = remaining_r - 1'b1;
         end
       end
 
@@ -185,14 +152,10 @@ module sqs_tdn_slot
     if (!i_rst_n) begin
       state_r      <= S_IDLE;
       result_r     <= RES_OK;
-      wait_r       <= '0;
-      remaining_r  <= '0;
       walk_start_r <= 1'b0;
     end else begin
       state_r      <= state_nxt;
       result_r     <= result_nxt;
-      wait_r       <= wait_nxt;
-      remaining_r  <= remaining_nxt;
       walk_start_r <= walk_start_nxt;
     end
   end
@@ -247,6 +210,13 @@ module sqs_tdn_slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_end_grant |-> o_end_req);
   a_done_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_grant |-> o_done_req);
+  // nothing enters the list of a fenced SQ once its second walk has started
+  a_no_insert_after_walk2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      state_r inside {S_WALK2, S_EMPTY, S_END} |-> !inserting);
+  a_end_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      state_r == S_END |-> !live && !completing);
   a_one_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_walk_start |-> !walking_q || walk_done_q);

@@ -11,9 +11,11 @@ coverage_off -file "*/sqs_dmq.sv" -lines 361
 // the lane kind register is loaded only with the five named kinds
 coverage_off -file "*/sqs_tag.sv" -lines 794-795
 
-// the head and slot state registers are loaded only with their named states
+// the head state register is loaded only with its named states
 coverage_off -file "*/sqs_tdn_head.sv" -lines 263
-coverage_off -file "*/sqs_tdn_slot.sv" -lines 169
+
+// the three-bit slot state uses all eight codes
+coverage_off -file "*/sqs_tdn_slot.sv" -lines 136
 
 // The 32-bit age of a queue saturates only after 2^32 cycles without a
 // completion, which no simulation reaches. The age is kept in a RAM, so a

@@ -8,7 +8,3 @@ lint_off -rule UNUSEDPARAM -file "*/sqs_pkg.sv"
 // the write strobes are part of the tap bundle that every engine presents, but
 // no check of the block needs them
 lint_off -rule UNUSEDSIGNAL -file "*/sqs_eru.sv" -match "*i_tap_wstrb*"
-
-// the table's busy outputs are wired out for teardown and the controller
-// state machine, which do not read them yet
-lint_off -rule UNUSEDSIGNAL -file "*/sqs_eru.sv" -match "*tag_*_busy*"
