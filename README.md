@@ -110,8 +110,8 @@ that takes one completion per cycle.
 | target | test | requirement | measured |
 | --- | --- | --- | --- |
 | CSTS.RDY falls after CC.EN falls, 1,024 commands and 32 bursts per engine in flight | `eru_target_reset` | 3,000 cycles | 2,232 cycles |
-| Delete I/O SQ with 256 live tags, from the later of fence acknowledge and last burst end, bursts in flight | `eru_target_delete` | 600 cycles | 10 cycles |
-| the same with no bursts in flight | `eru_target_delete` | 600 cycles | 398 cycles |
+| Delete I/O SQ with 256 live tags, from the later of fence acknowledge and last burst end, bursts in flight | `eru_target_delete` | 600 cycles | 8 cycles |
+| the same with no bursts in flight | `eru_target_delete` | 600 cycles | 390 cycles |
 | completions of 56 queues while 8 are deleted and recreated, against a baseline, 200,000 cycles | `eru_target_isolation` | within 3% | -0.0% |
 | CSTS.CFS and `o_gfence` after a fatal SLVERR or DECERR on a tap, worst case of each kind of engine | `eru_fatal_fence` | 8 cycles | 3 cycles for every kind |
 | inserts and unlinks of the in-flight table, one queue, 3,000 cycles after a warm-up of 64 | `tag_throughput`, `tag_throughput_1024` | 1 each per cycle | 1.000 each per cycle, both in every cycle |
@@ -123,7 +123,7 @@ completion taken on `o_cqe`, is measured in both runs:
 | run | mean | 99th percentile |
 | --- | --- | --- |
 | baseline | 297.1 cycles | 954 cycles |
-| 8 queues deleted and recreated | 284.9 cycles | 783 cycles |
+| 8 queues deleted and recreated | 285.3 cycles | 767 cycles |
 
 Synthesis on ASAP7 (slow corner, 1.875 ns), measured by `make synth` on the
 RTL of this release:
