@@ -22,13 +22,5 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# Many signal pins of fakeregfile_128x64 lie closer to its own M4 power rails
-# than the M4 corner and wide-metal spacing allow, so a wire that lands on one
-# is a violation. The router of sqs_tag stalled near 1,600 of them, so stop it
-# after 12 passes to finish the run and report what is left.
-ifeq ($(DESIGN_NAME),sqs_tag)
-export DETAILED_ROUTE_END_ITERATION = 12
-endif
-
 # figures for the layout report
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl
