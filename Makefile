@@ -189,7 +189,7 @@ layout-%:
 	@set -e; set -- $$(echo $(PNR_SIZE) | tr : ' '); echo "pnr $* at $(PNR_SIZE)"; \
 	  $(MAKE) --no-print-directory synth SYNTH_TOP=$* SYNTH_SDC=$(PNR_SDC) BUILD=$(PNR_OUT)/$* \
 	    NUM_TAGS=$$1 NUM_IOQ=$$2 NUM_DMA=$$3 JOBS=$(PNR_CORES) SYNTH_STAGES=$(PNR_OUT)/$*/stages
-	@rm -rf $(PNR_OUT)/$*/flow $(PNR_OUT)/$*/layout.seconds
+	@rm -rf $(PNR_OUT)/$*/flow $(PNR_OUT)/$*/equiv $(PNR_OUT)/$*/layout.seconds $(PNR_OUT)/$*/summary.*
 	@mkdir -p $(PNR_RESULTS)
 	@cp $(PNR_OUT)/$*/synth/$*.v $(PNR_RESULTS)/1_2_yosys.v
 	@cp $(PNR_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
