@@ -13,7 +13,7 @@ import sys
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import PASS_LINE, SIZES, read_list  # noqa: E402
+from run_tests import PASS_LINE, SIZES, read_list, seed_of  # noqa: E402
 
 UNITS = ("tag", "qctx", "tdn", "dmq", "rst", "evt", "csr", "eru")
 CODE_TYPES = ("line", "branch")
@@ -56,7 +56,7 @@ def split_options(test, default_sizes):
         # Verilator can start only the whole model from random values, the testbench
         # included, and the testbenches expect their own signals to start at zero.
         # A random_init test therefore runs from zero here, on its own seed.
-        if key in SIZES or key in ("random_init", "known_issue"):
+        if key in SIZES or key in ("random_init", "known_issue", "seed"):
             continue
         if option.startswith("-D"):
             defines.append(option)
@@ -147,9 +147,9 @@ def run_one(build, test, plusargs, args):
     folder = os.path.join(args.out, "run", test["name"])
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
-    seed = max(1, args.seed)
+    seed = seed_of(test, args.seed)
     command = [os.path.join(args.out, "build", build.name, "sim")] + plusargs
-    command += [f"+seed={args.seed}", f"+verilator+seed+{seed}", "+verilator+coverage+file+coverage.dat"]
+    command += [f"+seed={seed}", f"+verilator+seed+{max(1, seed)}", "+verilator+coverage+file+coverage.dat"]
     log = os.path.join(folder, "sim.log")
     start = time.monotonic()
     code = run_logged(command, log, folder, args.timeout)

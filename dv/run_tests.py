@@ -32,8 +32,18 @@ def read_list(path):
     return tests
 
 
+# a test's own seed=N option overrides SEED for that entry
+def seed_of(test, default):
+    for option in test["options"]:
+        key, _, value = option.partition("=")
+        if key == "seed":
+            return int(value)
+    return default
+
+
 def command_for(test, args, root):
-    fields = {"top": test["top"], "seed": args.seed}
+    seed = seed_of(test, args.seed)
+    fields = {"top": test["top"], "seed": seed}
     command = shlex.split(os.environ["SIM_RUN"].format(**fields))
     sizes = dict(zip(SIZES, args.sizes))
     extra = []
@@ -44,7 +54,7 @@ def command_for(test, args, root):
         elif key == "random_init":
             fields["module"] = value
             extra += shlex.split(os.environ["SIM_RANDOM_INIT"].format(**fields))
-        elif key == "known_issue":
+        elif key in ("known_issue", "seed"):
             pass
         elif option.startswith(("-D", "+")):
             extra.append(option)
@@ -54,7 +64,7 @@ def command_for(test, args, root):
         path = os.path.join(root, source)
         command += ["-F", path] if source.endswith(".f") else [path]
     command += [f"-DSQS_{key}={value}" for key, value in sizes.items()]
-    command += extra + [f"+seed={args.seed}"]
+    command += extra + [f"+seed={seed}"]
     return command
 
 
