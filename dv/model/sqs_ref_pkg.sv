@@ -621,6 +621,9 @@ package sqs_ref_pkg;
     bit teardown;
     bit async;
     sqs_ref_doom doom;
+    bit must_flush;
+    longint abandoned_at;
+    int abandon_slack;
 
     function string name();
       return $sformatf("firmware command ticket %0d op %0d sqid %0d cqid %0d cid 0x%0h engine %0d",
@@ -780,6 +783,10 @@ package sqs_ref_pkg;
     bit silent;
     longint silent_cycle;
     int reset_engines[int];
+    bit erst_busy[NUM_ENG];
+    longint erst_settled[NUM_ENG];
+    bit seq_erst[NUM_ENG];
+    bit seq_done[NUM_ENG];
     sqs_ref_levels_t last;
     bit last_valid;
     longint qctl_stall;
@@ -894,6 +901,12 @@ package sqs_ref_pkg;
       flr_drop_cycle = -1000;
       silent = 0;
       reset_engines.delete();
+      foreach (erst_busy[e]) begin
+        erst_busy[e] = 0;
+        erst_settled[e] = -1;
+        seq_erst[e] = 0;
+        seq_done[e] = 0;
+      end
       last_valid = 0;
       qctl_stall = 0;
       for (int e = 0; e < NUM_ENG; e++) begin
@@ -1203,6 +1216,10 @@ package sqs_ref_pkg;
 
     function void finish_fw(sqs_ref_fw f, int result, int qid);
       f.ended = 1;
+      if (f.op == OP_RESET_ENGINE && f.must_flush && result != RES_FLUSHED)
+        error($sformatf("%s ended with result %0d, but a %s took over from it in cycle %0d", f.name(),
+                        result, f.abandoned_at == seq_cycle ? "controller reset" :
+                        "shutdown or fatal state", f.abandoned_at));
       if (!f.allows(result))
         error($sformatf("%s ended with result %0d, expected one of %p", f.name(), result, f.results));
       if (f.op == OP_RESET_ENGINE) reset_engines.delete(f.ticket);
@@ -2079,6 +2096,7 @@ package sqs_ref_pkg;
       shn = kind;
       if (kind == 2) begin
         shn_silent = 1;
+        abandon_engine_resets(2);
         start_silent("abrupt shutdown");
       end
       note(kind == 1 ? "normal shutdown" : "abrupt shutdown");
@@ -2095,6 +2113,11 @@ package sqs_ref_pkg;
       seq_end_pending = 0;
       foreach (stage_done[i]) stage_done[i] = 0;
       en_pending = 0;
+      foreach (seq_erst[e]) begin
+        seq_erst[e] = 0;
+        seq_done[e] = 0;
+      end
+      abandon_engine_resets(seq_slack - 1);
       start_silent(why);
       flush_fw();
       for (int q = 0; q < NUM_Q; q++) begin
@@ -2216,6 +2239,7 @@ package sqs_ref_pkg;
         if (!(fatal_definite || fatal_maybe || seq_on || qsc_overdue(lv)))
           error("CSTS.CFS set with no controller-fatal cause");
         fatal_seen = 1;
+        if (!seq_on) abandon_engine_resets(1);
         if (!seq_on) start_silent("CSTS.CFS");
         if (shn != 0) shn_done = 1;
       end
@@ -2262,12 +2286,14 @@ package sqs_ref_pkg;
             error($sformatf("quiesce request to engine %0d with no reason", e));
         end
         if (lv.erst_req[e] && !p.erst_req[e]) check_erst(e, lv, p);
-        if (lv.erst_done[e] && !p.erst_done[e] && seq_on) begin
+        if (lv.erst_done[e] && !p.erst_done[e] && seq_on && seq_erst[e]) begin
           int st = stage_of(e);
           bit all = 1;
-          for (int f = 0; f < NUM_ENG; f++) if (stage_of(f) == st && !lv.erst_done[f]) all = 0;
+          seq_done[e] = 1;
+          for (int f = 0; f < NUM_ENG; f++) if (stage_of(f) == st && !seq_done[f]) all = 0;
           if (all) stage_done[st] = 1;
         end
+        track_engine_reset(e, lv);
       end
       for (int d = 0; d < NUM_DE; d++)
       if (lv.desc_taken[d] && lv.qsc_req[d+1] && p.qsc_req[d+1] && !seq_on && !shn_silent &&
@@ -2300,6 +2326,46 @@ package sqs_ref_pkg;
       last = lv;
     endfunction
 
+    // A RESET_ENGINE whose engine has not lowered every handshake level since the command
+    // was pushed has not ended, so a controller reset, an abrupt shutdown or a fatal state
+    // that meets it makes it end FLUSHED. The slack covers the cycles before the block acts.
+    function void abandon_engine_resets(int slack);
+      for (int d = 0; d < NUM_DE; d++) begin
+        sqs_ref_fw cmds[$];
+        foreach (fw_run[i])
+        if (fw_run[i].op == OP_RESET_ENGINE && fw_run[i].engine == d && !fw_run[i].ended)
+          cmds.push_back(fw_run[i]);
+        foreach (fw_q[i])
+        if (fw_q[i].op == OP_RESET_ENGINE && fw_q[i].engine == d && !fw_q[i].ended)
+          cmds.push_back(fw_q[i]);
+        foreach (cmds[i]) begin
+          if (i == 0 && erst_settled[d+1] >= cmds[i].cycle) continue;
+          if (cmds[i].must_flush) continue;
+          cmds[i].must_flush = 1;
+          cmds[i].abandoned_at = now;
+          cmds[i].abandon_slack = (i == 0) ? slack : -1;
+          note($sformatf("%s abandoned", cmds[i].name()));
+        end
+      end
+    endfunction
+
+    // every handshake level of a data engine low again ends its single-engine reset
+    function void track_engine_reset(int e, sqs_ref_levels_t lv);
+      bit busy = lv.qsc_req[e] || lv.erst_req[e] || lv.qsc_ack[e] || lv.erst_done[e];
+      if (e >= ENG_RD0 && e < ENG_CQP && erst_busy[e] && !busy) begin
+        erst_settled[e] = now;
+        foreach (fw_run[i])
+        if (fw_run[i].op == OP_RESET_ENGINE && fw_run[i].engine == e - 1 && fw_run[i].must_flush &&
+            now <= fw_run[i].abandoned_at + fw_run[i].abandon_slack)
+          fw_run[i].must_flush = 0;
+        foreach (fw_q[i])
+        if (fw_q[i].op == OP_RESET_ENGINE && fw_q[i].engine == e - 1 && fw_q[i].must_flush &&
+            now <= fw_q[i].abandoned_at + fw_q[i].abandon_slack)
+          fw_q[i].must_flush = 0;
+      end
+      erst_busy[e] = busy;
+    endfunction
+
     function bit engine_reset_asked(int e);
       foreach (reset_engines[t]) if (reset_engines[t] + 1 == e) return 1;
       return 0;
@@ -2324,8 +2390,10 @@ package sqs_ref_pkg;
       if (!seq_on) return;
 
       // An engine reset asked by firmware and raised in the edge that starts the sequence was
-      // decided before the sequence, and the sequence takes it over as it stands.
+      // decided before the sequence. The sequence abandons it and resets the engine again in
+      // its stage's turn, so its reset done does not count for the stage.
       if (engine_reset_asked(e) && now - seq_cycle <= seq_slack) return;
+      seq_erst[e] = 1;
 
       for (int s = 0; s < st; s++)
       if (!stage_done[s]) error($sformatf("engine %0d reset before stage %0d finished its reset", e, s));

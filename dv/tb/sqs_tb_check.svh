@@ -105,7 +105,6 @@ class sqs_axi_check;
   check_burst_t responses[NUM_ENG][$];
   int w_beats[NUM_ENG];
   int w_early[NUM_ENG][$];
-  bit reset_prev[NUM_ENG];
 
   int tag_owner[NUM_TAGS];
   longint tag_alloc[NUM_TAGS];
@@ -135,7 +134,6 @@ class sqs_axi_check;
       responses[e].delete();
       w_beats[e] = 0;
       w_early[e].delete();
-      reset_prev[e] = 0;
     end
     foreach (sq_deleted_at[q]) begin
       sq_deleted_at[q] = -1;
@@ -236,11 +234,6 @@ class sqs_axi_check;
     now = cycle;
     note_peaks();
     for (int e = 0; e < NUM_ENG; e++) begin
-      if (vif.o_erst_req[e] && !reset_prev[e] && outstanding(e) > 0) begin
-        sqs_tb_log::error($sformatf("engine %0d reset with %0d bursts open", e, outstanding(e)));
-      end
-      reset_prev[e] = vif.o_erst_req[e];
-
       // read address and data
       if (vif.i_tap_arvalid[e] && vif.i_tap_arready[e]) begin
         check_burst_t burst;

@@ -18,6 +18,8 @@ virtual class sqs_engine_base;
   int quiesces;
   int resets;
   bit hold_ack;
+  bit hold_done;
+  bit hold_release;
 
   function new(virtual sqs_eru_if vif, sqs_tb_cfg cfg, sqs_axi_master port, int eng, string name,
                longint unsigned seed);
@@ -69,9 +71,14 @@ virtual class sqs_engine_base;
     was_resetting = erst_req;
   endfunction
 
+  // A request that falls alone leaves the other acknowledge as it is, so a reset request
+  // taken back while the quiesce request stays high leaves the engine quiesced. The hold
+  // flags let a test keep the engine in one phase of the handshake.
   function void drive_handshake();
     if (!qsc_req) begin
-      qsc_ack = 0;
+      if (!hold_release) begin
+        qsc_ack = 0;
+      end
     end else if (!qsc_ack && !hold_ack && drained()) begin
       if (ack_wait > 0) begin
         ack_wait--;
@@ -80,11 +87,13 @@ virtual class sqs_engine_base;
       end
     end
     if (!erst_req) begin
-      erst_done = 0;
+      if (!hold_release) begin
+        erst_done = 0;
+      end
     end else if (!erst_done) begin
       if (rst_wait > 0) begin
         rst_wait--;
-      end else begin
+      end else if (!hold_done) begin
         erst_done = 1;
       end
     end

@@ -7,6 +7,7 @@ class sqs_env;
   sqs_ledger ledger;
   sqs_perf perf;
   sqs_axi_check axi_check;
+  sqs_reset_order order;
   sqs_link link_rd;
   sqs_link link_wr;
   sqs_axi_master masters[NUM_ENG];
@@ -37,6 +38,8 @@ class sqs_env;
     perf = new();
     axi_check = new(vif);
     axi_check.perf = perf;
+    order = new(vif);
+    order.axi_check = axi_check;
     link_rd = new(cfg.link_num, cfg.link_den);
     link_wr = new(cfg.link_num, cfg.link_den);
     for (int e = 0; e < NUM_ENG; e++) begin
@@ -93,6 +96,7 @@ class sqs_env;
     pcie.reset();
     ledger.clear();
     axi_check.reset();
+    order.reset();
     rdy = 0;
   endfunction
 
@@ -214,7 +218,8 @@ class sqs_env;
     end
     in_reset = 1'b0;
 
-    // sample
+    // sample; the reset order checker sees the taps before this edge's handshakes
+    order.sample(cycle);
     axi_check.sample(cycle);
     for (int e = 0; e < NUM_ENG; e++) begin
       hosts[e].sample(cycle);

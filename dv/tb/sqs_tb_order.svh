@@ -1,0 +1,276 @@
+// Reset order of every controller reset sequence and the four-phase rules of each engine's
+// quiesce and reset pair, as seen at the ports. A sample holds the values that the edge of
+// that cycle takes, so a request seen rising in a sample was raised at the edge before it.
+class sqs_reset_order;
+  localparam int NUM_STAGES = 5;
+
+  virtual sqs_eru_if vif;
+  sqs_axi_check axi_check;
+  longint now;
+
+  // host view of the controller
+  bit cc_en;
+  bit seq_on;
+  bit seq_flr;
+  longint seq_start;
+  int seq_slack;
+  bit hold_on;
+  longint hold_from;
+  string hold_why;
+
+  bit prev_qsc[NUM_ENG];
+  bit prev_qsc_ack[NUM_ENG];
+  bit prev_erst[NUM_ENG];
+  bit prev_done[NUM_ENG];
+  bit prev_flr;
+  bit prev_cfs;
+
+  // a request that fell waits for its acknowledge to fall before it may rise again
+  bit wait_qsc_ack[NUM_ENG];
+  bit wait_done[NUM_ENG];
+
+  // reset requests of the running sequence
+  bit abandoned[NUM_ENG];
+  bit own_reset[NUM_ENG];
+  bit own_done[NUM_ENG];
+  bit stage_done[NUM_STAGES];
+
+  int sequences;
+  int abandoned_resets;
+  int held_resets;
+
+  function new(virtual sqs_eru_if vif);
+    this.vif = vif;
+    reset();
+  endfunction
+
+  function void reset();
+    cc_en = 1'b0;
+    seq_on = 1'b0;
+    seq_flr = 1'b0;
+    hold_on = 1'b0;
+    prev_flr = 1'b0;
+    prev_cfs = 1'b0;
+    for (int e = 0; e < NUM_ENG; e++) begin
+      prev_qsc[e] = 1'b0;
+      prev_qsc_ack[e] = 1'b0;
+      prev_erst[e] = 1'b0;
+      prev_done[e] = 1'b0;
+      wait_qsc_ack[e] = 1'b0;
+      wait_done[e] = 1'b0;
+      abandoned[e] = 1'b0;
+      own_reset[e] = 1'b0;
+      own_done[e] = 1'b0;
+    end
+    foreach (stage_done[s]) begin
+      stage_done[s] = 1'b0;
+    end
+  endfunction
+
+  static function int stage_of(int e);
+    if (e == ENG_FETCH) begin
+      return 0;
+    end
+    if (e < ENG_WR0) begin
+      return 1;
+    end
+    if (e < ENG_CQP) begin
+      return 2;
+    end
+    return (e == ENG_CQP) ? 3 : 4;
+  endfunction
+
+  // A sequence starts at the edge that takes the host write, or a few edges after an FLR
+  // request rises, because of the synchronizer. Reset requests already high then, or
+  // raised within that slack, belong to a single-engine reset decided before it.
+  function void start_seq(int slack, bit flr, string why);
+    if (seq_on) begin
+      seq_flr |= flr;
+      return;
+    end
+    seq_on = 1'b1;
+    seq_flr = flr;
+    seq_start = now;
+    seq_slack = slack;
+    hold_on = 1'b0;
+    for (int e = 0; e < NUM_ENG; e++) begin
+      abandoned[e] = vif.o_erst_req[e];
+      own_reset[e] = 1'b0;
+      own_done[e] = 1'b0;
+      if (abandoned[e]) begin
+        abandoned_resets++;
+      end
+    end
+    foreach (stage_done[s]) begin
+      stage_done[s] = 1'b0;
+    end
+    sqs_tb_log::note($sformatf("reset order: sequence started by %s", why));
+  endfunction
+
+  function void start_hold(int slack, string why);
+    if (seq_on || hold_on) begin
+      return;
+    end
+    hold_on = 1'b1;
+    hold_from = now + slack;
+    hold_why = why;
+    for (int e = 0; e < NUM_ENG; e++) begin
+      if (vif.o_qsc_req[e] && (vif.o_erst_req[e] || !vif.i_qsc_ack[e] || vif.i_erst_done[e])) begin
+        held_resets++;
+      end
+    end
+  endfunction
+
+  function void host_events();
+    if (vif.i_hreg_valid && vif.o_hreg_ready) begin
+      if (vif.i_hreg_addr == HREG_CC) begin
+        bit new_en = vif.i_hreg_data[0];
+        if (cc_en && !new_en) begin
+          start_seq(0, 1'b0, "CC.EN cleared");
+        end else if (cc_en && new_en && vif.i_hreg_data[15:14] == 2'b10 && vif.o_csts_rdy) begin
+          start_hold(2, "abrupt shutdown");
+        end
+        cc_en = new_en;
+      end else if (vif.i_hreg_addr == HREG_NSSR && vif.i_hreg_data == NSSR_KEY) begin
+        start_seq(0, 1'b0, "NSSR");
+        cc_en = 1'b0;
+      end
+    end
+    if (vif.i_flr_req && !prev_flr && !vif.o_flr_ack) begin
+      start_seq(2, 1'b1, "FLR");
+    end
+    if (vif.o_csts_cfs && !prev_cfs) begin
+      start_hold(1, "controller-fatal state");
+    end
+    prev_flr = vif.i_flr_req;
+    prev_cfs = vif.o_csts_cfs;
+  endfunction
+
+  function void handshake(int e);
+    bit qsc = vif.o_qsc_req[e];
+    bit erst = vif.o_erst_req[e];
+    bit qsc_ack = vif.i_qsc_ack[e];
+    bit done = vif.i_erst_done[e];
+
+    if (qsc && !prev_qsc[e] && wait_qsc_ack[e]) begin
+      sqs_tb_log::error($sformatf("engine %0d quiesce request rose again before its acknowledge fell", e));
+    end
+    if (erst && !prev_erst[e]) begin
+      if (wait_done[e]) begin
+        sqs_tb_log::error($sformatf("engine %0d reset request rose again before its reset done fell", e));
+      end
+      if (!qsc) begin
+        sqs_tb_log::error($sformatf("engine %0d reset request rose without its quiesce request", e));
+      end
+      if (axi_check.outstanding(e) > 0) begin
+        sqs_tb_log::error($sformatf("engine %0d reset with %0d bursts outstanding or open on its port", e,
+                                    axi_check.outstanding(e)));
+      end
+    end
+    if (!qsc && prev_qsc[e] && erst) begin
+      sqs_tb_log::error($sformatf("engine %0d quiesce request fell while its reset request is high", e));
+    end
+
+    // the acknowledge seen here is the one that the next edge takes
+    if (!qsc && prev_qsc[e]) begin
+      wait_qsc_ack[e] = qsc_ack;
+    end
+    if (!qsc_ack) begin
+      wait_qsc_ack[e] = 1'b0;
+    end
+    if (!erst && prev_erst[e]) begin
+      wait_done[e] = done;
+    end
+    if (!done) begin
+      wait_done[e] = 1'b0;
+    end
+
+    if (hold_on && now >= hold_from && erst != prev_erst[e]) begin
+      sqs_tb_log::error($sformatf("engine %0d reset request %s during the %s", e, erst ? "rose" : "fell",
+                                  hold_why));
+    end
+    if (hold_on && now >= hold_from && !qsc && prev_qsc[e]) begin
+      sqs_tb_log::error($sformatf("engine %0d quiesce request fell during the %s", e, hold_why));
+    end
+    if (seq_on) begin
+      sequence_step(e, erst, done);
+    end
+  endfunction
+
+  function void sequence_step(int e, bit erst, bit done);
+    int stage = stage_of(e);
+    if (erst && !prev_erst[e]) begin
+      if (now <= seq_start + seq_slack + 1) begin
+        if (!abandoned[e]) begin
+          abandoned_resets++;
+        end
+        abandoned[e] = 1'b1;
+      end else begin
+        for (int s = 0; s < stage; s++) begin
+          if (!stage_done[s]) begin
+            sqs_tb_log::error($sformatf(
+                "engine %0d reset request rose %0d cycles into the controller reset, before stage %0d reported reset done",
+                e, now - seq_start, s));
+            break;
+          end
+        end
+        if (own_reset[e]) begin
+          sqs_tb_log::error($sformatf("engine %0d reset twice in one controller reset", e));
+        end
+        own_reset[e] = 1'b1;
+      end
+    end
+    if (!erst) begin
+      abandoned[e] = 1'b0;
+    end else if (abandoned[e] && now >= seq_start + seq_slack + 2) begin
+      sqs_tb_log::error($sformatf(
+          "engine %0d reset request of a single-engine reset still high %0d cycles after the controller reset started",
+          e, now - seq_start));
+      abandoned[e] = 1'b0;
+    end
+    if (done && !prev_done[e] && erst && own_reset[e]) begin
+      own_done[e] = 1'b1;
+    end
+  endfunction
+
+  function void sequence_end();
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      bit all = 1'b1;
+      for (int e = 0; e < NUM_ENG; e++) begin
+        if (stage_of(e) == s && !own_done[e]) begin
+          all = 1'b0;
+        end
+      end
+      stage_done[s] = all;
+    end
+    if (stage_done[NUM_STAGES-1] && vif.o_qsc_req == '0 && vif.o_erst_req == '0) begin
+      for (int s = 0; s < NUM_STAGES; s++) begin
+        if (!stage_done[s]) begin
+          sqs_tb_log::error($sformatf("controller reset ended without a reset of stage %0d", s));
+        end
+      end
+      seq_on = 1'b0;
+      sequences++;
+      if (seq_flr) begin
+        cc_en = 1'b0;
+      end
+    end
+  endfunction
+
+  function void sample(longint cycle);
+    now = cycle;
+    host_events();
+    for (int e = 0; e < NUM_ENG; e++) begin
+      handshake(e);
+    end
+    if (seq_on) begin
+      sequence_end();
+    end
+    for (int e = 0; e < NUM_ENG; e++) begin
+      prev_qsc[e] = vif.o_qsc_req[e];
+      prev_qsc_ack[e] = vif.i_qsc_ack[e];
+      prev_erst[e] = vif.o_erst_req[e];
+      prev_done[e] = vif.i_erst_done[e];
+    end
+  endfunction
+endclass
