@@ -39,6 +39,14 @@ class sqs_reset_order;
   int abandoned_resets;
   int held_resets;
 
+  // handshake levels {qsc_req, qsc_ack, erst_req, erst_done} of every engine in the cycle
+  // that the last reset, shutdown or fatal state took effect, for the tests
+  bit [3:0] event_levels[NUM_ENG];
+  longint event_at;
+  int events;
+  longint parity_at;
+  bit [NUM_PAR-1:0] prev_par;
+
   function new(virtual sqs_eru_if vif);
     this.vif = vif;
     reset();
@@ -51,6 +59,9 @@ class sqs_reset_order;
     hold_on = 1'b0;
     prev_flr = 1'b0;
     prev_cfs = 1'b0;
+    prev_par = '0;
+    parity_at = -1;
+    event_at = -1;
     for (int e = 0; e < NUM_ENG; e++) begin
       prev_qsc[e] = 1'b0;
       prev_qsc_ack[e] = 1'b0;
@@ -121,14 +132,26 @@ class sqs_reset_order;
     end
   endfunction
 
+  function void capture(bit earlier);
+    for (int e = 0; e < NUM_ENG; e++) begin
+      event_levels[e] = earlier ? {prev_qsc[e], prev_qsc_ack[e], prev_erst[e], prev_done[e]} :
+          {vif.o_qsc_req[e], vif.i_qsc_ack[e], vif.o_erst_req[e], vif.i_erst_done[e]};
+    end
+    event_at = earlier ? now - 1 : now;
+    events++;
+  endfunction
+
   function void host_events();
     if (vif.i_hreg_valid && vif.o_hreg_ready) begin
       if (vif.i_hreg_addr == HREG_CC) begin
         bit new_en = vif.i_hreg_data[0];
         if (cc_en && !new_en) begin
           start_seq(0, 1'b0, "CC.EN cleared");
-        end else if (cc_en && new_en && vif.i_hreg_data[15:14] == 2'b10 && vif.o_csts_rdy) begin
-          start_hold(2, "abrupt shutdown");
+        end else if (cc_en && new_en && vif.i_hreg_data[15:14] != 2'b00 && vif.o_csts_rdy && !seq_on) begin
+          capture(1'b0);
+          if (vif.i_hreg_data[15:14] == 2'b10) begin
+            start_hold(2, "abrupt shutdown");
+          end
         end
         cc_en = new_en;
       end else if (vif.i_hreg_addr == HREG_NSSR && vif.i_hreg_data == NSSR_KEY) begin
@@ -139,11 +162,16 @@ class sqs_reset_order;
     if (vif.i_flr_req && !prev_flr && !vif.o_flr_ack) begin
       start_seq(2, 1'b1, "FLR");
     end
-    if (vif.o_csts_cfs && !prev_cfs) begin
+    if (vif.o_csts_cfs && !prev_cfs && !seq_on) begin
+      capture(1'b1);
       start_hold(1, "controller-fatal state");
+    end
+    if ((vif.i_par_err & ~prev_par) != '0) begin
+      parity_at = now;
     end
     prev_flr = vif.i_flr_req;
     prev_cfs = vif.o_csts_cfs;
+    prev_par = vif.i_par_err;
   endfunction
 
   function void handshake(int e);
@@ -260,6 +288,9 @@ class sqs_reset_order;
   function void sample(longint cycle);
     now = cycle;
     host_events();
+    if (seq_on && now == seq_start + seq_slack) begin
+      capture(1'b0);
+    end
     for (int e = 0; e < NUM_ENG; e++) begin
       handshake(e);
     end
