@@ -2142,8 +2142,14 @@ package sqs_ref_pkg;
       end
       fill = 0;
       open_cmds.delete();
+      // The clear emptied the forwarded outputs, so a descriptor or done report taken before it
+      // is never forwarded. It is taken off its port, or a later one with the same tag and
+      // generation (generations restart at 0) would be matched against it.
       for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int i = 0; i < port_q[p].size(); i++) port_q[p][i].lenient = 1;
+        for (int i = 0; i < port_q[p].size(); i++) begin
+          port_q[p][i].lenient = 1;
+          if (p < PORT_CPL && port_q[p][i].cycle < now - 2) port_q[p][i].counted = 1;
+        end
         settle_port(p);
       end
       for (int q = 0; q < NUM_Q; q++) cq_count[q] = 0;
