@@ -17,12 +17,22 @@ module sqs_ram_2w1r #(
     input  logic                  i_lvt_clear
 );
 
-  logic [        DEPTH-1:0] lvt_r;
-  logic [        DEPTH-1:0] lvt_nxt;
-  logic [2**ADDR_WIDTH-1:0] lvt_padded;
-  logic                     rd_copy_r;
-  logic [        WIDTH-1:0] rd_data0;
-  logic [        WIDTH-1:0] rd_data1;
+  localparam int LOW_WIDTH = (ADDR_WIDTH + 1) / 2;
+  localparam int GROUP_SIZE = 2 ** LOW_WIDTH;
+  localparam int GROUPS = 2 ** (ADDR_WIDTH - LOW_WIDTH);
+  localparam int GROUP_WIDTH = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+
+  logic [        DEPTH-1:0]                 lvt_r;
+  logic [        DEPTH-1:0]                 lvt_nxt;
+  logic [2**ADDR_WIDTH-1:0]                 lvt_padded;
+  logic [       GROUPS-1:0][GROUP_SIZE-1:0] lvt_groups;
+  logic [       GROUPS-1:0]                 rd_part;
+  logic [       GROUPS-1:0]                 rd_part_r;
+  logic [  GROUP_WIDTH-1:0]                 rd_group;
+  logic [  GROUP_WIDTH-1:0]                 rd_group_r;
+  logic                                     rd_copy;
+  logic [        WIDTH-1:0]                 rd_data0;
+  logic [        WIDTH-1:0]                 rd_data1;
 
   // one copy per write port
   sqs_ram_1r1w #(
@@ -83,13 +93,32 @@ module sqs_ram_2w1r #(
     lvt_padded[DEPTH-1:0] = lvt_r;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_rd_en) begin
-      rd_copy_r <= lvt_padded[i_rd_addr];
+  // The table is read in two steps. The low address bits pick one entry of
+  // every group in the read cycle and the registered high bits pick the group
+  // in the next, which takes half the select off the read address path.
+  assign lvt_groups = lvt_padded;
+
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      rd_part[group] = lvt_groups[group][i_rd_addr[LOW_WIDTH-1:0]];
     end
   end
 
-  assign o_rd_data = rd_copy_r ? rd_data1 : rd_data0;
+  if (GROUPS > 1) begin : g_groups
+    assign rd_group = i_rd_addr[ADDR_WIDTH-1:LOW_WIDTH];
+  end else begin : g_one_group
+    assign rd_group = '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_en) begin
+      rd_part_r  <= rd_part;
+      rd_group_r <= rd_group;
+    end
+  end
+
+  assign rd_copy   = rd_part_r[rd_group_r];
+  assign o_rd_data = rd_copy ? rd_data1 : rd_data0;
 
 `ifndef SYNTHESIS
   a_write_collision :
