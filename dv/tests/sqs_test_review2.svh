@@ -163,6 +163,129 @@ class sqs_test_review2_takeover extends sqs_test_directed;
   endtask
 endclass
 
+// deletes while the CQ post engine takes completions slowly, so that the SQ's last
+// completions wait in the completion buffers when its list empties
+class sqs_test_review2_delete_cqe extends sqs_test_directed;
+  localparam int ROUNDS = 24;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  virtual function void configure();
+    cfg.none_weight = 2;
+    cfg.desc_max = 1;
+    cfg.burst_max = 1;
+    cfg.rd_latency = 40;
+    cfg.fetch_pct = 40;
+    cfg.sq_depth = 8;
+    num_queues = (NUM_IOQ < 2) ? NUM_IOQ : 2;
+    num_cqs = num_queues;
+  endfunction
+
+  virtual task body();
+    int q = 1;
+    start();
+    bring_up();
+    create_queues();
+    for (int round = 0; round < ROUNDS; round++) begin
+      int ticket;
+      longint issued;
+      longint written = -1;
+      fw_done_t entry;
+
+      cfg.cqe_ready_pct = 100;
+      traffic(400 + 7 * round);
+      cfg.cqe_ready_pct = 2 + round % 6;
+      issue(OP_DELETE_SQ, q, 0, 0, 0, ticket);
+      issued = now();
+      await(ticket, 60000, entry);
+      foreach (probe.fw_irq_rise[i]) begin
+        if (written < 0 && probe.fw_irq_rise[i] > issued) written = probe.fw_irq_rise[i];
+      end
+      $display(
+          "round %0d: delete issued %0d, done entry seen %0d, last completion of SQ %0d at %0d",
+          round, issued, written, q, probe.last_cqe_sq[q]);
+      check(entry.result == RES_OK, $sformatf(
+            "round %0d: DELETE_SQ ended with %0d", round, entry.result));
+      check(written > probe.last_cqe_sq[q], $sformatf(
+            "round %0d: delete done entry at %0d, SQ %0d completion taken at %0d",
+            round,
+            written,
+            q,
+            probe.last_cqe_sq[q]
+            ));
+      cfg.cqe_ready_pct = 100;
+      env.fw.create_queue(q, cq_of(q), 1'b0);
+    end
+    traffic(1000);
+    env.drain();
+    expect_abort_count(name);
+  endtask
+endclass
+
+// normal shutdowns while the CQ post engine takes completions slowly, so that the last
+// completions wait in the completion buffers when the table empties
+class sqs_test_review2_shutdown_cqe extends sqs_test_directed;
+  localparam int ROUNDS = 8;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  virtual function void configure();
+    cfg.none_weight = 2;
+    cfg.desc_max = 1;
+    cfg.burst_max = 1;
+    cfg.rd_latency = 40;
+    cfg.fetch_pct = 40;
+    cfg.sq_depth = 8;
+    cfg.aer = 1'b0;
+    num_queues = (NUM_IOQ < 2) ? NUM_IOQ : 2;
+    num_cqs = num_queues;
+  endfunction
+
+  virtual task body();
+    start();
+    bring_up();
+    create_queues();
+    for (int round = 0; round < ROUNDS; round++) begin
+      longint last_cqe = -1;
+      longint last_b = -1;
+
+      cfg.cqe_ready_pct = 100;
+      traffic(400 + 13 * round);
+      cfg.cqe_ready_pct = 2 + round % 6;
+      env.pcie.shutdown(1'b0);
+      for (int cycles = 0; cycles < 60000 && vif.o_csts_shst !== 2'b10; cycles++) begin
+        env.wait_cycles(1);
+      end
+      settle();
+      foreach (probe.last_cqe_sq[s]) begin
+        if (probe.last_cqe_sq[s] > last_cqe) last_cqe = probe.last_cqe_sq[s];
+      end
+      foreach (probe.last_b_cq[c]) begin
+        if (probe.last_b_cq[c] > last_b) last_b = probe.last_b_cq[c];
+      end
+      $display("round %0d: shutdown complete %0d, last completion %0d, last CQ write response %0d",
+               round, probe.shst_done_at, last_cqe, last_b);
+      check(vif.o_csts_shst === 2'b10, $sformatf("round %0d: shutdown not complete", round));
+      check(probe.shst_done_at > last_cqe && probe.shst_done_at > last_b, $sformatf(
+            "round %0d: SHST complete at %0d, completion taken at %0d, CQ write response at %0d",
+            round,
+            probe.shst_done_at,
+            last_cqe,
+            last_b
+            ));
+      cfg.cqe_ready_pct = 100;
+      recover();
+    end
+    traffic(1000);
+    env.drain();
+    expect_abort_count(name);
+  endtask
+endclass
+
 function automatic sqs_test create_review2_test(string name);
   case (name)
     "review2_takeover_cc_en": begin
@@ -184,6 +307,14 @@ function automatic sqs_test create_review2_test(string name);
     end
     "review2_takeover_reuse": begin
       sqs_test_review2_takeover test = new(name, "cc_en", 1'b1, 10);
+      return test;
+    end
+    "review2_delete_cqe": begin
+      sqs_test_review2_delete_cqe test = new(name);
+      return test;
+    end
+    "review2_shutdown_cqe": begin
+      sqs_test_review2_shutdown_cqe test = new(name);
       return test;
     end
     default: return null;
