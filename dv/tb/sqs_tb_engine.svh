@@ -19,6 +19,11 @@ virtual class sqs_engine_base;
   int resets;
   bit hold_ack;
 
+  // cycles an acknowledge stays high after its request falls
+  int linger;
+  int ack_left;
+  int done_left;
+
   function new(virtual sqs_eru_if vif, sqs_tb_cfg cfg, sqs_axi_master port, int eng, string name,
                longint unsigned seed);
     this.vif = vif;
@@ -44,6 +49,8 @@ virtual class sqs_engine_base;
     was_resetting = 0;
     ack_wait = 0;
     rst_wait = 0;
+    ack_left = 0;
+    done_left = 0;
   endfunction
 
   function bit running();
@@ -71,21 +78,31 @@ virtual class sqs_engine_base;
 
   function void drive_handshake();
     if (!qsc_req) begin
-      qsc_ack = 0;
+      if (qsc_ack && ack_left > 0) begin
+        ack_left--;
+      end else begin
+        qsc_ack = 0;
+      end
     end else if (!qsc_ack && !hold_ack && drained()) begin
       if (ack_wait > 0) begin
         ack_wait--;
       end else begin
         qsc_ack = 1;
+        ack_left = linger;
       end
     end
     if (!erst_req) begin
-      erst_done = 0;
+      if (erst_done && done_left > 0) begin
+        done_left--;
+      end else begin
+        erst_done = 0;
+      end
     end else if (!erst_done) begin
       if (rst_wait > 0) begin
         rst_wait--;
       end else begin
         erst_done = 1;
+        done_left = linger;
       end
     end
     vif.i_qsc_ack[eng] <= qsc_ack;

@@ -7,6 +7,7 @@ class sqs_test_review2_takeover extends sqs_test_directed;
   bit busy;
   int pause;
   int offsets;
+  int linger;
 
   // step of one offset, in cycles of the probe
   longint taken;
@@ -17,11 +18,12 @@ class sqs_test_review2_takeover extends sqs_test_directed;
   bit erst_at_start;
   bit erst_after_start;
 
-  function new(string name, string kind, bit busy, int pause);
+  function new(string name, string kind, bit busy, int pause, int linger = 0);
     super.new(name);
     this.kind = kind;
     this.busy = busy;
     this.pause = pause;
+    this.linger = linger;
     offsets = busy ? 48 : 28;
   endfunction
 
@@ -71,6 +73,11 @@ class sqs_test_review2_takeover extends sqs_test_directed;
     bring_up();
     create_queues();
     env.fetch.generate_on = busy;
+    env.fetch.linger = linger;
+    env.cqp.linger = linger;
+    foreach (env.engines[i]) begin
+      env.engines[i].linger = linger;
+    end
 
     for (int delay = 0; delay < offsets; delay++) begin
       int ticket;
@@ -294,6 +301,15 @@ function automatic sqs_test create_review2_test(string name);
     end
     "review2_takeover_flr": begin
       sqs_test_review2_takeover test = new(name, "flr", 1'b0, 10);
+      return test;
+    end
+    // every engine holds its acknowledges a while after the requests fall
+    "review2_takeover_linger": begin
+      sqs_test_review2_takeover test = new(name, "cc_en", 1'b0, 10, 6);
+      return test;
+    end
+    "review2_takeover_abrupt_linger": begin
+      sqs_test_review2_takeover test = new(name, "abrupt", 1'b0, 10, 6);
       return test;
     end
     "review2_takeover_abrupt": begin
