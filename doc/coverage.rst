@@ -117,7 +117,7 @@ file                   code                    reason
 ``sqs_dmq.sv``         ``default`` of the      the two-bit states use all four
                        sequence and single     codes
                        reset state cases
-``sqs_tag.sv``         ``default`` of the      the register is loaded only with
+``sqs_tag_decide.sv``  ``default`` of the      the register is loaded only with
                        lane kind case          the five named kinds
 ``sqs_tdn.sv``         ``default`` of the      the register is loaded only with
                        head state case         its ten named states

@@ -415,7 +415,8 @@ module fv_sqs_tag
 
   `SQS_FV_CHECK(5, l_transit, transit_ok)
   `SQS_FV_CHECK(5, l_cleared, cleared_ok)
-  `SQS_FV_CHECK(5, l_silent, u_tag.silent_r == silent_r && u_tag.u_props.silent_q_r == silent_r)
+  `SQS_FV_CHECK(5, l_silent,
+                u_tag.u_arb.silent_r == silent_r && u_tag.u_props.silent_q_r == silent_r)
 
   // free-tag queue, oldest first: the insert in stage 2, the read-ahead
   // buffer, the read in flight, then the RAM
@@ -570,9 +571,9 @@ module fv_sqs_tag
   // done report in stage 2
   logic done_q_ok;
 
-  assign done_q_ok = ref_done_q == (u_tag.s2_valid_r && u_tag.u_props.i_s2_done)
-      && (!ref_done_q || (u_tag.s2_tag_r == ref_done_tag && u_tag.s2_de_r == ref_done_de
-      && u_tag.s2_gen_r == ref_gen[ref_done_tag] && ref_burst[ref_done_de][ref_done_tag] != '0));
+  assign done_q_ok = ref_done_q == (u_tag.u_decide.s2_valid_r && u_tag.u_props.i_s2_done)
+      && (!ref_done_q || (u_tag.u_decide.s2_tag_r == ref_done_tag && u_tag.u_decide.s2_de_r == ref_done_de
+      && u_tag.u_decide.s2_gen_r == ref_gen[ref_done_tag] && ref_burst[ref_done_de][ref_done_tag] != '0));
 
   `SQS_FV_CHECK(4, l_done_q, done_q_ok)
 
@@ -582,8 +583,8 @@ module fv_sqs_tag
   logic s2_done;
   logic room_cpl_ok;
 
-  assign s2_desc = u_tag.s2_valid_r && u_tag.u_props.i_s2_desc;
-  assign s2_done = u_tag.s2_valid_r && u_tag.u_props.i_s2_done;
+  assign s2_desc = u_tag.u_decide.s2_valid_r && u_tag.u_props.i_s2_desc;
+  assign s2_done = u_tag.u_decide.s2_valid_r && u_tag.u_props.i_s2_done;
   assign room_cpl_ok = (!u_tag.u_cpl.norm_room_r
       || 3'(u_tag.u_cpl.norm_count) + 3'(u_tag.norm_reserved) < 3'd3)
       && (!u_tag.u_cpl.abort_room_r
@@ -610,12 +611,12 @@ module fv_sqs_tag
       end
     end
 
-    assign room_ok = (!u_tag.edesc_room_r[d]
-        || 3'(count) + 3'(s2_desc && u_tag.s2_de_r == DE_W'(d)) < 3'd2)
-        && (!u_tag.done_room_r[d]
-        || 3'(u_tag.g_de[d].u_done.count_r) + 3'(s2_done && u_tag.s2_de_r == DE_W'(d)) < 3'd2)
-        && (!u_tag.cancel_room_r
-        || 3'(u_tag.g_de[d].u_cancel.count_r) + 3'(u_tag.s2_abort_like) < 3'd3);
+    assign room_ok = (!u_tag.u_arb.edesc_room_r[d]
+        || 3'(count) + 3'(s2_desc && u_tag.u_decide.s2_de_r == DE_W'(d)) < 3'd2)
+        && (!u_tag.u_arb.done_room_r[d]
+        || 3'(u_tag.g_de[d].u_done.count_r) + 3'(s2_done && u_tag.u_decide.s2_de_r == DE_W'(d)) < 3'd2)
+        && (!u_tag.u_arb.cancel_room_r
+        || 3'(u_tag.g_de[d].u_cancel.count_r) + 3'(u_tag.u_arb.s2_abort_like) < 3'd3);
 
     `SQS_FV_CHECK(4, l_room_engine, room_ok)
 
@@ -649,11 +650,11 @@ module fv_sqs_tag
   // walks
   logic walk_step_ok;
 
-  assign walk_step_ok = !(u_tag.s2_valid_r && u_tag.u_props.i_s2_walk)
-      || (u_tag.u_walk.active_r[u_tag.s2_slot_r]
-      && u_tag.u_walk.cursor_r[u_tag.s2_slot_r] == u_tag.s2_tag_r
-      && u_tag.s2_find_r == u_tag.u_walk.find_r[u_tag.s2_slot_r]
-      && u_tag.s2_sqid_r == u_tag.u_walk.sqid_r[u_tag.s2_slot_r]);
+  assign walk_step_ok = !(u_tag.u_decide.s2_valid_r && u_tag.u_props.i_s2_walk)
+      || (u_tag.u_walk.active_r[u_tag.u_decide.s2_slot_r]
+      && u_tag.u_walk.cursor_r[u_tag.u_decide.s2_slot_r] == u_tag.u_decide.s2_tag_r
+      && u_tag.u_decide.s2_find_r == u_tag.u_walk.find_r[u_tag.u_decide.s2_slot_r]
+      && u_tag.u_decide.s2_sqid_r == u_tag.u_walk.sqid_r[u_tag.u_decide.s2_slot_r]);
 
   `SQS_FV_CHECK(3, l_walk_step, walk_step_ok)
 
@@ -698,21 +699,21 @@ module fv_sqs_tag
   c_cancel :
   cover property (@(posedge i_clk) i_rst_n && u_tag.cancel_push != '0);
   c_silent_aborting :
-  cover property (@(posedge i_clk) i_rst_n && i_silent && u_tag.s2_valid_r && u_tag.dyn_wr
-      && u_tag.dyn_new.phase == PH_ABORTING && u_tag.rec_d.phase != PH_ABORTING);
+  cover property (@(posedge i_clk) i_rst_n && i_silent && u_tag.u_decide.s2_valid_r && u_tag.u_decide.dyn_wr
+      && u_tag.u_decide.dyn_new.phase == PH_ABORTING && u_tag.u_decide.rec_d.phase != PH_ABORTING);
   c_silent_free :
   cover property (@(posedge i_clk) i_rst_n && i_silent && u_tag.unl_valid);
   c_abort_over_rest :
-  cover property (@(posedge i_clk) i_rst_n && abt_ready && u_tag.rest_any && u_tag.walk_any);
+  cover property (@(posedge i_clk) i_rst_n && abt_ready && u_tag.u_arb.rest_any && u_tag.u_arb.walk_any);
   c_walk_found :
   cover property (@(posedge i_clk) i_rst_n && walk_found != '0);
   c_walk_moved :
   cover property (@(posedge i_clk) i_rst_n && u_tag.unl_valid && !u_tag.unl_tail
       && (u_tag.u_walk.active_r & ~walk_done) != '0
-      && u_tag.s2_tag_r == u_tag.u_walk.cursor_r[0] && u_tag.u_walk.active_r[0]);
+      && u_tag.u_decide.s2_tag_r == u_tag.u_walk.cursor_r[0] && u_tag.u_walk.active_r[0]);
   c_tail_swap :
   cover property (@(posedge i_clk) i_rst_n && u_tag.ins_commit && u_tag.unl_valid && u_tag.unl_tail
-      && !u_tag.unl_head && u_tag.ins_s2_sqid_r == u_tag.rec_s.sqid);
+      && !u_tag.unl_head && u_tag.ins_s2_sqid_r == u_tag.u_decide.rec_s.sqid);
   c_table_full :
   cover property (@(posedge i_clk) i_rst_n && u_tag.alive_r && !i_silent && !ins_ready);
   c_reuse :

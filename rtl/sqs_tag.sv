@@ -1,5 +1,6 @@
 module sqs_tag
   import sqs_pkg::*;
+  import sqs_tag_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -135,209 +136,142 @@ module sqs_tag
     output logic  [ DE_W-1:0] o_evt_bind_de
 );
 
-  typedef struct packed {
-    logic [QID_W-1:0]   sqid;
-    logic [CID_W-1:0]   cid;
-    logic [EPOCH_W-1:0] epoch;
-    logic [GEN_W-1:0]   gen;
-    logic               aer;
-  } rec_static_t;
-
-  // status holds the stored completion status, or the cause while ABORTING
-  typedef struct packed {
-    logic                   live;
-    phase_e                 phase;
-    logic                   bound;
-    logic [DE_W-1:0]        de;
-    logic [BURST_CNT_W-1:0] count;
-    logic                   err;
-    logic [STATUS_W-1:0]    status;
-  } rec_dyn_t;
-
-  typedef enum logic [2:0] {
-    LANE_DESC  = 3'd0,
-    LANE_DONE  = 3'd1,
-    LANE_CPL   = 3'd2,
-    LANE_ABORT = 3'd3,
-    LANE_WALK  = 3'd4
-  } lane_op_e;
-
-  localparam int STATIC_W = $bits(rec_static_t);
-  localparam int DYN_W = $bits(rec_dyn_t);
-  localparam int NUM_REST = 2 * NUM_DE + 1;
-  localparam int REST_CPL = 2 * NUM_DE;
-  localparam int EDESC_DEPTH = 2;
-  localparam int DONE_DEPTH = 2;
-  localparam int CANCEL_DEPTH = 3;
   localparam int EDESC_W = TAG_W + GEN_W + DESC_W;
   localparam int DONE_W = TAG_W + GEN_W + 2;
   localparam int CANCEL_W = TAG_W + GEN_W;
   localparam int CAUSE_W = $bits(cause_e);
-  localparam logic [BURST_CNT_W-1:0] COUNT_MAX = '1;
 
-  logic                                                           awake_r;
-  logic                                                           alive_r;
-  logic                                                           silent_r;
+  logic                                            awake_r;
+  logic                                            alive_r;
 
   // insert lane
-  logic                                                           free_avail;
-  logic        [           TAG_W-1:0]                             free_tag;
-  logic        [           GEN_W-1:0]                             free_gen;
-  logic                                                           ins_take;
-  logic                                                           ins_state_ok;
-  logic                                                           ins_epoch_ok;
-  logic                                                           ins_fenced;
-  logic                                                           ins_accept;
-  logic                                                           ins_fence_refusal;
-  logic                                                           ins_s2_valid_r;
-  logic                                                           ins_s2_ok_r;
-  logic                                                           ins_s2_fence_r;
-  logic        [           TAG_W-1:0]                             ins_s2_tag_r;
-  logic        [           GEN_W-1:0]                             ins_s2_gen_r;
-  logic        [           QID_W-1:0]                             ins_s2_sqid_r;
-  logic        [           CID_W-1:0]                             ins_s2_cid_r;
-  logic        [         EPOCH_W-1:0]                             ins_s2_epoch_r;
-  logic                                                           ins_s2_aer_r;
-  logic                                                           ins_commit;
-  rec_static_t                                                    ins_static;
-  rec_dyn_t                                                       ins_dyn;
+  logic                                            free_avail;
+  logic        [    TAG_W-1:0]                     free_tag;
+  logic        [    GEN_W-1:0]                     free_gen;
+  logic                                            ins_take;
+  logic                                            ins_state_ok;
+  logic                                            ins_epoch_ok;
+  logic                                            ins_fenced;
+  logic                                            ins_accept;
+  logic                                            ins_fence_refusal;
+  logic                                            ins_s2_valid_r;
+  logic                                            ins_s2_ok_r;
+  logic                                            ins_s2_fence_r;
+  logic        [    TAG_W-1:0]                     ins_s2_tag_r;
+  logic        [    GEN_W-1:0]                     ins_s2_gen_r;
+  logic        [    QID_W-1:0]                     ins_s2_sqid_r;
+  logic        [    CID_W-1:0]                     ins_s2_cid_r;
+  logic        [  EPOCH_W-1:0]                     ins_s2_epoch_r;
+  logic                                            ins_s2_aer_r;
+  logic                                            ins_commit;
+  rec_static_t                                     ins_static;
+  rec_dyn_t                                        ins_dyn;
 
   // output room
-  logic        [          NUM_DE-1:0][ $clog2(EDESC_DEPTH+1)-1:0] edesc_count;
-  logic        [          NUM_DE-1:0][  $clog2(DONE_DEPTH+1)-1:0] done_count;
-  logic        [          NUM_DE-1:0][$clog2(CANCEL_DEPTH+1)-1:0] cancel_count;
-  logic        [          NUM_DE-1:0]                             edesc_push_ready;
-  logic        [          NUM_DE-1:0]                             done_push_ready;
-  logic        [          NUM_DE-1:0]                             cancel_push_ready;
-  logic        [          NUM_DE-1:0]                             edesc_room_r;
-  logic        [          NUM_DE-1:0]                             done_room_r;
-  logic                                                           cancel_room_r;
-  logic        [          NUM_DE-1:0]                             edesc_room_nxt;
-  logic        [          NUM_DE-1:0]                             done_room_nxt;
-  logic                                                           cancel_room_nxt;
-  logic                                                           s2_abort_like;
-  logic                                                           s1_abort_like;
-  logic                                                           norm_reserved;
-  logic                                                           norm_taken;
-  logic                                                           abort_reserved;
-  logic                                                           abort_taken;
-  logic                                                           norm_room;
-  logic                                                           abort_room;
+  logic        [   NUM_DE-1:0][ EDESC_COUNT_W-1:0] edesc_count;
+  logic        [   NUM_DE-1:0][  DONE_COUNT_W-1:0] done_count;
+  logic        [   NUM_DE-1:0][CANCEL_COUNT_W-1:0] cancel_count;
+  logic        [   NUM_DE-1:0]                     edesc_push_ready;
+  logic        [   NUM_DE-1:0]                     done_push_ready;
+  logic        [   NUM_DE-1:0]                     cancel_push_ready;
+  logic                                            norm_reserved;
+  logic                                            norm_taken;
+  logic                                            abort_reserved;
+  logic                                            abort_taken;
+  logic                                            norm_room;
+  logic                                            abort_room;
 
   // arbitration
-  logic        [        NUM_REST-1:0]                             rest_req;
-  logic        [        NUM_REST-1:0]                             rest_grant;
-  logic        [$clog2(NUM_REST)-1:0]                             rest_grant_idx;
-  logic                                                           rest_any;
-  logic        [        NUM_WALK-1:0]                             walk_req;
-  logic        [        NUM_WALK-1:0]                             walk_grant;
-  logic        [          SLOT_W-1:0]                             walk_grant_idx;
-  logic                                                           walk_any;
-  logic                                                           walk_turn_r;
-  logic                                                           pick_abort;
-  logic                                                           pick_walk;
-  logic                                                           pick_rest;
-  logic                                                           abort_ok;
+  logic        [ NUM_REST-1:0]                     rest_grant;
+  logic        [ NUM_WALK-1:0]                     walk_grant;
+  logic        [   SLOT_W-1:0]                     walk_grant_idx;
+  logic                                            pick_abort;
+  logic                                            pick_walk;
 
   // stage 1
-  logic                                                           s1_valid;
-  logic                                                           s1_keep;
-  lane_op_e                                                       s1_kind;
-  logic        [           TAG_W-1:0]                             s1_tag;
-  logic        [           TAG_W-1:0]                             s1_rest_tag;
-  logic        [           TAG_W-1:0]                             s1_walk_tag;
-  logic        [           GEN_W-1:0]                             s1_gen;
-  logic        [           QID_W-1:0]                             s1_sqid;
-  logic        [         EPOCH_W-1:0]                             s1_epoch;
-  logic        [           CID_W-1:0]                             s1_cid;
-  logic        [        STATUS_W-1:0]                             s1_status;
-  logic        [            DE_W-1:0]                             s1_de;
-  logic                                                           s1_flushed;
-  logic                                                           s1_err;
-  logic        [         CAUSE_W-1:0]                             s1_cause;
-  logic        [          SLOT_W-1:0]                             s1_slot;
-  logic                                                           s1_find;
-  logic        [          DESC_W-1:0]                             s1_payload;
+  logic                                            s1_valid;
+  logic        [     DE_W-1:0]                     s1_de;
+  logic                                            s1_keep;
+  lane_op_e                                        s1_kind;
+  logic        [    TAG_W-1:0]                     s1_tag;
+  logic        [    TAG_W-1:0]                     s1_rest_tag;
+  logic        [    TAG_W-1:0]                     s1_walk_tag;
+  logic        [    GEN_W-1:0]                     s1_gen;
+  logic        [    QID_W-1:0]                     s1_sqid;
+  logic        [  EPOCH_W-1:0]                     s1_epoch;
+  logic        [    CID_W-1:0]                     s1_cid;
+  logic        [ STATUS_W-1:0]                     s1_status;
+  logic                                            s1_flushed;
+  logic                                            s1_err;
+  logic        [  CAUSE_W-1:0]                     s1_cause;
+  logic        [   SLOT_W-1:0]                     s1_slot;
+  logic                                            s1_find;
+  logic        [   DESC_W-1:0]                     s1_payload;
 
-  // stage 2
-  logic                                                           s2_valid_r;
-  lane_op_e                                                       s2_kind_r;
-  logic        [           TAG_W-1:0]                             s2_tag_r;
-  logic        [           GEN_W-1:0]                             s2_gen_r;
-  logic        [           QID_W-1:0]                             s2_sqid_r;
-  logic        [         EPOCH_W-1:0]                             s2_epoch_r;
-  logic        [           CID_W-1:0]                             s2_cid_r;
-  logic        [        STATUS_W-1:0]                             s2_status_r;
-  logic        [            DE_W-1:0]                             s2_de_r;
-  logic                                                           s2_flushed_r;
-  logic                                                           s2_err_r;
-  cause_e                                                         s2_cause_r;
-  logic        [          SLOT_W-1:0]                             s2_slot_r;
-  logic                                                           s2_find_r;
-  logic        [          DESC_W-1:0]                             s2_payload_r;
-  logic        [        STATIC_W-1:0]                             mem_static;
-  logic        [           DYN_W-1:0]                             mem_dyn;
-  logic        [           TAG_W-1:0]                             mem_next;
-  logic        [           TAG_W-1:0]                             mem_prev;
-  rec_static_t                                                    rec_s;
-  rec_dyn_t                                                       rec_d;
-  logic        [       TAG_CNT_W-1:0]                             fill;
-  logic                                                           s2_written_r;
-  logic                                                           s2_live;
-  logic        [         EPOCH_W-1:0]                             s2_sq_epoch;
-  logic                                                           id_ok;
-  logic                                                           desc_ok;
-  logic                                                           done_ok;
-  logic                                                           cpl_ok;
+  // record read in stage 1
+  logic        [ STATIC_W-1:0]                     mem_static;
+  logic        [    DYN_W-1:0]                     mem_dyn;
+  logic        [    TAG_W-1:0]                     mem_next;
+  logic        [    TAG_W-1:0]                     mem_prev;
+  logic        [    QID_W-1:0]                     rec_sqid;
+  logic        [    CID_W-1:0]                     rec_cid;
+  logic        [    GEN_W-1:0]                     rec_gen;
+  logic                                            rec_aer;
+  logic        [TAG_CNT_W-1:0]                     fill;
+
+  // stage 2 operation
+  logic                                            s2_valid;
+  lane_op_e                                        s2_kind;
+  logic        [    TAG_W-1:0]                     s2_tag;
+  logic        [    GEN_W-1:0]                     s2_gen;
+  logic        [     DE_W-1:0]                     s2_de;
+  logic                                            s2_flushed;
+  logic                                            s2_err;
+  logic        [   SLOT_W-1:0]                     s2_slot;
+  logic        [   DESC_W-1:0]                     s2_payload;
 
   // stage 2 outcome
-  rec_dyn_t                                                       dyn_new;
-  logic                                                           dyn_wr;
-  logic                                                           end_tag;
-  logic                                                           end_abort;
-  cause_e                                                         end_cause;
-  logic        [        STATUS_W-1:0]                             end_status;
-  logic                                                           end_err;
-  logic                                                           abort_req;
-  cause_e                                                         abort_cause;
-  logic                                                           cancel;
-  logic                                                           fwd_desc;
-  logic                                                           fwd_done;
-  logic                                                           drop;
-  drop_e                                                          drop_kind;
-  logic                                                           bind_evt;
-  logic                                                           step_found;
-  logic                                                           unl_valid;
-  logic                                                           norm_push;
-  logic                                                           abort_push;
-  logic        [          NUM_DE-1:0]                             edesc_push;
-  logic        [          NUM_DE-1:0]                             done_push;
-  logic        [          NUM_DE-1:0]                             cancel_push;
+  logic                                            dyn_en;
+  logic        [    DYN_W-1:0]                     dyn_new;
+  logic                                            step_valid;
+  logic                                            drop_valid;
+  drop_e                                           drop_kind;
+  logic                                            bind_valid;
+  cause_e                                          end_cause;
+  logic        [ STATUS_W-1:0]                     end_status;
+  logic                                            end_err;
+  logic                                            step_found;
+  logic                                            unl_valid;
+  logic                                            norm_push;
+  logic                                            abort_push;
+  logic        [   NUM_DE-1:0]                     edesc_push;
+  logic        [   NUM_DE-1:0]                     done_push;
+  logic        [   NUM_DE-1:0]                     cancel_push;
 
   // lists and walks
-  logic                                                           unl_head;
-  logic                                                           unl_tail;
-  logic                                                           unl_link_en;
-  logic                                                           ins_link_en;
-  logic        [           TAG_W-1:0]                             ins_link_prev;
-  logic        [           NUM_Q-1:0][                 TAG_W-1:0] q_head;
-  logic        [           NUM_Q-1:0][                 TAG_W-1:0] q_tail;
-  logic        [        NUM_WALK-1:0]                             walk_active;
-  logic        [        NUM_WALK-1:0][                 TAG_W-1:0] walk_addr;
-  logic        [        NUM_WALK-1:0]                             walk_keep;
-  logic        [        NUM_WALK-1:0][                 QID_W-1:0] walk_sqid;
-  logic        [        NUM_WALK-1:0]                             walk_find;
-  logic        [        NUM_WALK-1:0][                 CID_W-1:0] walk_cid;
-  cause_e      [        NUM_WALK-1:0]                             walk_cause;
+  logic                                            unl_head;
+  logic                                            unl_tail;
+  logic                                            unl_link_en;
+  logic                                            ins_link_en;
+  logic        [    TAG_W-1:0]                     ins_link_prev;
+  logic        [    NUM_Q-1:0][         TAG_W-1:0] q_head;
+  logic        [    NUM_Q-1:0][         TAG_W-1:0] q_tail;
+  logic        [ NUM_WALK-1:0]                     walk_active;
+  logic        [ NUM_WALK-1:0][         TAG_W-1:0] walk_addr;
+  logic        [ NUM_WALK-1:0]                     walk_keep;
+  logic        [ NUM_WALK-1:0][         QID_W-1:0] walk_sqid;
+  logic        [ NUM_WALK-1:0]                     walk_find;
+  logic        [ NUM_WALK-1:0][         CID_W-1:0] walk_cid;
+  cause_e      [ NUM_WALK-1:0]                     walk_cause;
 
   // pulses
-  logic                                                           drop_valid_r;
-  drop_e                                                          drop_kind_r;
-  logic                                                           bind_valid_r;
-  logic        [           TAG_W-1:0]                             bind_tag_r;
-  logic        [           GEN_W-1:0]                             bind_gen_r;
-  logic        [            DE_W-1:0]                             bind_de_r;
-  logic                                                           clear_done_r;
+  logic                                            drop_valid_r;
+  drop_e                                           drop_kind_r;
+  logic                                            bind_valid_r;
+  logic        [    TAG_W-1:0]                     bind_tag_r;
+  logic        [    GEN_W-1:0]                     bind_gen_r;
+  logic        [     DE_W-1:0]                     bind_de_r;
+  logic                                            clear_done_r;
 
   // no port takes a transfer in reset or in the cycle after it
   always_ff @(posedge i_clk) begin
@@ -429,8 +363,8 @@ module sqs_tag
       .i_rst_n     (i_rst_n),
       .i_clear     (i_clear),
       .i_free_valid(unl_valid),
-      .i_free_tag  (s2_tag_r),
-      .i_free_gen  (rec_s.gen + 1'b1),
+      .i_free_tag  (s2_tag),
+      .i_free_gen  (rec_gen + 1'b1),
       .o_avail     (free_avail),
       .o_tag       (free_tag),
       .o_gen       (free_gen),
@@ -438,117 +372,46 @@ module sqs_tag
       .i_take      (ins_accept)
   );
 
-  // Every main-lane operation is taken only with room for whatever it may push,
-  // so stage 2 never stalls. Room is worked out a cycle ahead from the counts,
-  // less the pops of this cycle, plus the operations in both stages.
-  assign s2_abort_like = s2_valid_r && (s2_kind_r == LANE_ABORT || s2_kind_r == LANE_WALK);
-  assign s1_abort_like = s1_valid && (s1_kind == LANE_ABORT || s1_kind == LANE_WALK);
-  assign norm_reserved = s2_valid_r && (s2_kind_r == LANE_DONE || s2_kind_r == LANE_CPL);
-  assign norm_taken = s1_valid && (s1_kind == LANE_DONE || s1_kind == LANE_CPL);
-  assign abort_reserved = s2_abort_like || (s2_valid_r && s2_kind_r == LANE_DONE);
-  assign abort_taken = s1_abort_like || (s1_valid && s1_kind == LANE_DONE);
-
-  always_comb begin
-    cancel_room_nxt = 1'b1;
-    for (int d = 0; d < NUM_DE; d++) begin
-      edesc_room_nxt[d] = 32'(edesc_count[d])
-          + 32'(s2_valid_r && s2_kind_r == LANE_DESC && s2_de_r == DE_W'(d))
-          + 32'(s1_valid && s1_kind == LANE_DESC && s1_de == DE_W'(d))
-          - 32'(o_edesc_valid[d] && i_edesc_ready[d]) < EDESC_DEPTH;
-      done_room_nxt[d] = 32'(done_count[d])
-          + 32'(s2_valid_r && s2_kind_r == LANE_DONE && s2_de_r == DE_W'(d))
-          + 32'(s1_valid && s1_kind == LANE_DONE && s1_de == DE_W'(d))
-          - 32'(o_done_valid[d] && i_done_ready[d]) < DONE_DEPTH;
-      cancel_room_nxt &= 32'(cancel_count[d]) + 32'(s2_abort_like) + 32'(s1_abort_like)
-          - 32'(o_cancel_valid[d] && i_cancel_ready[d]) < CANCEL_DEPTH;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      edesc_room_r  <= '1;
-      done_room_r   <= '1;
-      cancel_room_r <= 1'b1;
-    end else begin
-      edesc_room_r  <= edesc_room_nxt;
-      done_room_r   <= done_room_nxt;
-      cancel_room_r <= cancel_room_nxt;
-    end
-  end
-
-  // requests
-  // An operation taken in the cycle of a table clear is carried out on the
-  // cleared table, which keeps the clear off the read address path. A silent
-  // abort pushes neither a completion nor a cancel and needs no room.
-  // Room is waived a cycle after silent mode starts and until a cycle after it
-  // ends, which keeps i_silent off the read address path. Silent mode ends two
-  // cycles after a clear, and every buffer is empty then.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      silent_r <= 1'b0;
-    end else begin
-      silent_r <= i_silent;
-    end
-  end
-
-  assign abort_ok = silent_r || (cancel_room_r && abort_room);
-
-  always_comb begin
-    for (int d = 0; d < NUM_DE; d++) begin
-      rest_req[d] = alive_r && i_desc_valid[d] && !i_de_hold[d] && (silent_r || edesc_room_r[d]);
-      rest_req[NUM_DE+d] = alive_r && i_edone_valid[d]
-          && (silent_r || (done_room_r[d] && norm_room && abort_room));
-    end
-    rest_req[REST_CPL] = alive_r && i_cpl_valid && (silent_r || norm_room);
-    for (int slot = 0; slot < NUM_WALK; slot++) begin
-      walk_req[slot] = alive_r && walk_active[slot] && abort_ok;
-    end
-  end
-
-  sqs_rr_arb #(
-      .N(NUM_REST)
-  ) u_rest_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (rest_req),
-      .i_advance  (pick_rest),
-      .o_grant    (rest_grant),
-      .o_grant_idx(rest_grant_idx),
-      .o_any      (rest_any)
+  // main-lane arbitration and output room
+  sqs_tag_arb u_arb (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_alive         (alive_r),
+      .i_silent        (i_silent),
+      .i_desc_valid    (i_desc_valid),
+      .i_de_hold       (i_de_hold),
+      .o_desc_ready    (o_desc_ready),
+      .i_edone_valid   (i_edone_valid),
+      .o_edone_ready   (o_edone_ready),
+      .i_cpl_valid     (i_cpl_valid),
+      .o_cpl_ready     (o_cpl_ready),
+      .i_abt_valid     (i_abt_valid),
+      .o_abt_ready     (o_abt_ready),
+      .i_walk_active   (walk_active),
+      .i_edesc_count   (edesc_count),
+      .i_edesc_pop     (o_edesc_valid & i_edesc_ready),
+      .i_done_count    (done_count),
+      .i_done_pop      (o_done_valid & i_done_ready),
+      .i_cancel_count  (cancel_count),
+      .i_cancel_pop    (o_cancel_valid & i_cancel_ready),
+      .i_norm_room     (norm_room),
+      .i_abort_room    (abort_room),
+      .o_norm_reserved (norm_reserved),
+      .o_norm_taken    (norm_taken),
+      .o_abort_reserved(abort_reserved),
+      .o_abort_taken   (abort_taken),
+      .i_s2_valid      (s2_valid),
+      .i_s2_kind       (s2_kind),
+      .i_s2_de         (s2_de),
+      .o_pick_abort    (pick_abort),
+      .o_pick_walk     (pick_walk),
+      .o_rest_grant    (rest_grant),
+      .o_walk_grant    (walk_grant),
+      .o_walk_grant_idx(walk_grant_idx),
+      .o_valid         (s1_valid),
+      .o_kind          (s1_kind),
+      .o_de            (s1_de)
   );
-
-  sqs_rr_arb #(
-      .N(NUM_WALK)
-  ) u_walk_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (walk_req),
-      .i_advance  (pick_walk),
-      .o_grant    (walk_grant),
-      .o_grant_idx(walk_grant_idx),
-      .o_any      (walk_any)
-  );
-
-  // lane choice
-  // An abort wins whenever it can go, and walks take turns with the other
-  // sources. Every abort follows a done report or a lane event, which bounds
-  // how long aborts can hold a walk off.
-  assign pick_abort = alive_r && i_abt_valid && abort_ok;
-  assign pick_walk  = !pick_abort && walk_any && (!rest_any || walk_turn_r);
-  assign pick_rest  = !pick_abort && rest_any && !pick_walk;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      walk_turn_r <= 1'b0;
-    end else if (!pick_abort && walk_any && rest_any) begin
-      walk_turn_r <= !pick_walk;
-    end
-  end
-
-  assign o_desc_ready  = pick_rest ? rest_grant[NUM_DE-1:0] : '0;
-  assign o_edone_ready = pick_rest ? rest_grant[2*NUM_DE-1:NUM_DE] : '0;
-  assign o_cpl_ready   = pick_rest && rest_grant[REST_CPL];
-  assign o_abt_ready   = pick_abort;
 
   // stage 1 operation and read address
   always_comb begin
@@ -600,68 +463,8 @@ module sqs_tag
     end
   end
 
-  // done ports follow the descriptor ports in the request vector
   assign s1_slot = walk_grant_idx;
-  assign s1_de = (32'(rest_grant_idx) < NUM_DE) ? DE_W'(rest_grant_idx)
-      : DE_W'(32'(rest_grant_idx) - NUM_DE);
-  assign s1_valid = pick_abort || pick_walk || pick_rest;
-  assign s1_tag = pick_walk ? s1_walk_tag : s1_rest_tag;
-
-  always_comb begin
-    if (pick_walk) begin
-      s1_kind = LANE_WALK;
-    end else if (pick_abort) begin
-      s1_kind = LANE_ABORT;
-    end else if (|rest_grant[NUM_DE-1:0]) begin
-      s1_kind = LANE_DESC;
-    end else if (|rest_grant[2*NUM_DE-1:NUM_DE]) begin
-      s1_kind = LANE_DONE;
-    end else begin
-      s1_kind = LANE_CPL;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s2_valid_r <= 1'b0;
-      s2_kind_r  <= LANE_DESC;
-    end else begin
-      s2_valid_r <= s1_valid && s1_keep;
-      if (s1_valid) begin
-        s2_kind_r <= s1_kind;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (s1_valid) begin
-      s2_tag_r     <= s1_tag;
-      s2_gen_r     <= s1_gen;
-      s2_sqid_r    <= s1_sqid;
-      s2_epoch_r   <= s1_epoch;
-      s2_cid_r     <= s1_cid;
-      s2_status_r  <= s1_status;
-      s2_de_r      <= s1_de;
-      s2_flushed_r <= s1_flushed;
-      s2_err_r     <= s1_err;
-      s2_cause_r   <= cause_e'(s1_cause);
-      s2_slot_r    <= s1_slot;
-      s2_find_r    <= s1_find;
-    end
-    if (s1_valid && s1_kind == LANE_DESC) begin
-      s2_payload_r <= s1_payload;
-    end
-  end
-
-  // A tag at or above the fill counter has not been written since the last
-  // reset or clear, so its record is ignored whatever the RAM holds.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s2_written_r <= 1'b0;
-    end else begin
-      s2_written_r <= (TAG_CNT_W'(s1_tag) < fill) && !i_clear;
-    end
-  end
+  assign s1_tag  = pick_walk ? s1_walk_tag : s1_rest_tag;
 
   // records and links
   sqs_tag_mem #(
@@ -683,170 +486,82 @@ module sqs_tag
       .i_ins_dyn      (ins_dyn),
       .i_ins_link_en  (ins_link_en),
       .i_ins_link_prev(ins_link_prev),
-      .i_main_dyn_en  (s2_valid_r && (dyn_wr || end_tag)),
-      .i_main_tag     (s2_tag_r),
+      .i_main_dyn_en  (dyn_en),
+      .i_main_tag     (s2_tag),
       .i_main_dyn     (dyn_new),
       .i_main_link_en (unl_link_en),
       .i_main_prev    (mem_prev),
       .i_main_next    (mem_next)
   );
 
-  // stage 2 checks
-  assign rec_s   = rec_static_t'(mem_static);
-  assign rec_d   = rec_dyn_t'(mem_dyn);
-  assign s2_live = s2_written_r && rec_d.live;
+  // stage 2 checks and decision
+  sqs_tag_decide u_decide (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (i_clear),
+      .i_silent     (i_silent),
+      .i_s1_valid   (s1_valid),
+      .i_s1_keep    (s1_keep),
+      .i_s1_kind    (s1_kind),
+      .i_s1_tag     (s1_tag),
+      .i_s1_gen     (s1_gen),
+      .i_s1_sqid    (s1_sqid),
+      .i_s1_epoch   (s1_epoch),
+      .i_s1_cid     (s1_cid),
+      .i_s1_status  (s1_status),
+      .i_s1_de      (s1_de),
+      .i_s1_flushed (s1_flushed),
+      .i_s1_err     (s1_err),
+      .i_s1_cause   (cause_e'(s1_cause)),
+      .i_s1_slot    (s1_slot),
+      .i_s1_find    (s1_find),
+      .i_s1_payload (s1_payload),
+      .i_fill       (fill),
+      .i_static     (mem_static),
+      .i_dyn        (mem_dyn),
+      .i_sq_epoch   (i_sq_epoch),
+      .o_valid      (s2_valid),
+      .o_kind       (s2_kind),
+      .o_tag        (s2_tag),
+      .o_gen        (s2_gen),
+      .o_de         (s2_de),
+      .o_flushed    (s2_flushed),
+      .o_err        (s2_err),
+      .o_slot       (s2_slot),
+      .o_payload    (s2_payload),
+      .o_rec_sqid   (rec_sqid),
+      .o_rec_cid    (rec_cid),
+      .o_rec_gen    (rec_gen),
+      .o_rec_aer    (rec_aer),
+      .o_dyn_en     (dyn_en),
+      .o_dyn        (dyn_new),
+      .o_end        (unl_valid),
+      .o_norm_push  (norm_push),
+      .o_abort_push (abort_push),
+      .o_end_cause  (end_cause),
+      .o_end_status (end_status),
+      .o_end_err    (end_err),
+      .o_edesc_push (edesc_push),
+      .o_done_push  (done_push),
+      .o_cancel_push(cancel_push),
+      .o_step_valid (step_valid),
+      .o_step_found (step_found),
+      .o_drop       (drop_valid),
+      .o_drop_kind  (drop_kind),
+      .o_bind       (bind_valid)
+  );
 
-  always_comb begin
-    s2_sq_epoch = '0;
-    for (int q = 0; q < NUM_Q; q++) begin
-      s2_sq_epoch |= {EPOCH_W{s2_sqid_r == QID_W'(q)}} & i_sq_epoch[q];
-    end
-  end
-
-  assign id_ok = s2_live && (s2_gen_r == rec_s.gen);
-  assign desc_ok = id_ok && (s2_sqid_r == rec_s.sqid) && (s2_epoch_r == rec_s.epoch)
-      && (s2_epoch_r == s2_sq_epoch) && (rec_d.phase != PH_ABORTING)
-      && (!rec_d.bound || rec_d.de == s2_de_r) && (rec_d.count != COUNT_MAX);
-  assign done_ok = id_ok && rec_d.bound && (rec_d.de == s2_de_r) && (rec_d.count != '0);
-  assign cpl_ok = id_ok && (s2_sqid_r == rec_s.sqid) && (s2_cid_r == rec_s.cid)
-      && (s2_epoch_r == rec_s.epoch) && (s2_epoch_r == s2_sq_epoch)
-      && (rec_d.phase == PH_QUEUED || rec_d.phase == PH_ACTIVE);
-
-  // stage 2 decision
-  always_comb begin
-    dyn_new     = rec_d;
-    dyn_wr      = 1'b0;
-    end_tag     = 1'b0;
-    end_abort   = 1'b0;
-    end_cause   = s2_cause_r;
-    end_status  = rec_d.status;
-    end_err     = rec_d.err;
-    abort_req   = 1'b0;
-    abort_cause = s2_cause_r;
-    cancel      = 1'b0;
-    fwd_desc    = 1'b0;
-    fwd_done    = 1'b0;
-    drop        = 1'b0;
-    drop_kind   = DROP_DESC;
-    bind_evt    = 1'b0;
-    step_found  = 1'b0;
-
-    case (s2_kind_r)
-      LANE_DESC: begin
-        bind_evt = id_ok && rec_d.bound && (rec_d.de != s2_de_r);
-        if (desc_ok && !i_silent) begin
-          fwd_desc      = 1'b1;
-          dyn_wr        = 1'b1;
-          dyn_new.count = rec_d.count + 1'b1;
-          dyn_new.bound = 1'b1;
-          dyn_new.de    = s2_de_r;
-          if (rec_d.phase == PH_QUEUED) begin
-            dyn_new.phase = PH_ACTIVE;
-          end
-        end else begin
-          drop      = 1'b1;
-          drop_kind = desc_ok ? DROP_DESC_SILENT : DROP_DESC;
-        end
-      end
-
-      LANE_DONE: begin
-        if (done_ok) begin
-          fwd_done      = !i_silent;
-          dyn_wr        = 1'b1;
-          dyn_new.count = rec_d.count - 1'b1;
-          dyn_new.err   = rec_d.err || s2_err_r;
-          if (s2_flushed_r && rec_d.phase != PH_ABORTING) begin
-            dyn_new.phase  = PH_ABORTING;
-            dyn_new.status = STATUS_W'(CAUSE_ENG_RESET);
-          end
-          if (rec_d.count == BURST_CNT_W'(1)
-              && (dyn_new.phase == PH_ABORTING || dyn_new.phase == PH_RETIRING)) begin
-            end_tag    = 1'b1;
-            end_abort  = dyn_new.phase == PH_ABORTING;
-            end_cause  = cause_e'(dyn_new.status[CAUSE_W-1:0]);
-            end_status = dyn_new.status;
-            end_err    = dyn_new.err;
-          end
-        end else begin
-          drop      = 1'b1;
-          drop_kind = DROP_DONE;
-        end
-      end
-
-      LANE_CPL: begin
-        if (!cpl_ok) begin
-          drop      = 1'b1;
-          drop_kind = DROP_CPL;
-        end else if (rec_d.count == '0) begin
-          end_tag    = 1'b1;
-          end_status = s2_status_r;
-        end else begin
-          dyn_wr         = 1'b1;
-          dyn_new.phase  = PH_RETIRING;
-          dyn_new.status = s2_status_r;
-        end
-      end
-
-      LANE_ABORT: begin
-        abort_req = id_ok;
-      end
-
-      LANE_WALK: begin
-        if (s2_find_r) begin
-          step_found  = (rec_s.cid == s2_cid_r) && (rec_d.phase != PH_ABORTING);
-          abort_req   = step_found;
-          abort_cause = CAUSE_ABORT_REQ;
-        end else begin
-          abort_req = 1'b1;
-        end
-      end
-
-      default: begin
-      end
-    endcase
-
-    // an abort ends the tag at once unless bursts are in flight
-    if (abort_req) begin
-      if (rec_d.phase == PH_QUEUED || (rec_d.phase == PH_ACTIVE && rec_d.count == '0)) begin
-        end_tag   = 1'b1;
-        end_abort = 1'b1;
-        end_cause = abort_cause;
-      end else if (rec_d.phase != PH_ABORTING) begin
-        dyn_wr         = 1'b1;
-        dyn_new.phase  = PH_ABORTING;
-        dyn_new.status = STATUS_W'(abort_cause);
-        cancel         = !i_silent;
-      end
-    end
-
-    if (end_tag) begin
-      dyn_new.live = 1'b0;
-    end
-  end
-
-  // stage 2 pushes
-  assign unl_valid  = s2_valid_r && end_tag;
-  assign norm_push  = unl_valid && !end_abort && !i_silent;
-  assign abort_push = unl_valid && end_abort && !i_silent;
-
-  always_comb begin
-    for (int d = 0; d < NUM_DE; d++) begin
-      edesc_push[d]  = s2_valid_r && fwd_desc && (s2_de_r == DE_W'(d));
-      done_push[d]   = s2_valid_r && fwd_done && (s2_de_r == DE_W'(d));
-      cancel_push[d] = s2_valid_r && cancel && (rec_d.de == DE_W'(d));
-    end
-  end
 
   sqs_tag_list u_list (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_clear        (i_clear),
       .i_unl_valid    (unl_valid),
-      .i_unl_sqid     (rec_s.sqid),
-      .i_unl_tag      (s2_tag_r),
+      .i_unl_sqid     (rec_sqid),
+      .i_unl_tag      (s2_tag),
       .i_unl_prev     (mem_prev),
       .i_unl_next     (mem_next),
-      .i_unl_aer      (rec_s.aer),
+      .i_unl_aer      (rec_aer),
       .o_unl_head     (unl_head),
       .o_unl_tail     (unl_tail),
       .o_unl_link_en  (unl_link_en),
@@ -887,14 +602,14 @@ module sqs_tag
       .i_ins_sqid  (ins_s2_sqid_r),
       .i_ins_tag   (ins_s2_tag_r),
       .i_q_live    (o_q_live),
-      .i_step_valid(s2_valid_r && s2_kind_r == LANE_WALK),
-      .i_step_slot (s2_slot_r),
-      .i_step_tag  (s2_tag_r),
+      .i_step_valid(step_valid),
+      .i_step_slot (s2_slot),
+      .i_step_tag  (s2_tag),
       .i_step_found(step_found),
       .i_step_next (mem_next),
       .i_unl_valid (unl_valid),
-      .i_unl_tag   (s2_tag_r),
-      .i_unl_sqid  (rec_s.sqid),
+      .i_unl_tag   (s2_tag),
+      .i_unl_sqid  (rec_sqid),
       .i_unl_prev  (mem_prev),
       .i_unl_next  (mem_next),
       .i_unl_head  (unl_head),
@@ -921,7 +636,7 @@ module sqs_tag
         .i_flush     (i_clear),
         .i_push_valid(edesc_push[d]),
         .o_push_ready(edesc_push_ready[d]),
-        .i_push_data ({s2_tag_r, s2_gen_r, s2_payload_r}),
+        .i_push_data ({s2_tag, s2_gen, s2_payload}),
         .o_pop_valid (edesc_valid),
         .i_pop_ready (i_edesc_ready[d]),
         .o_pop_data  (edesc_data),
@@ -937,7 +652,7 @@ module sqs_tag
         .i_flush     (i_clear),
         .i_push_valid(done_push[d]),
         .o_push_ready(done_push_ready[d]),
-        .i_push_data ({s2_tag_r, s2_gen_r, s2_flushed_r, s2_err_r}),
+        .i_push_data ({s2_tag, s2_gen, s2_flushed, s2_err}),
         .o_pop_valid (done_valid),
         .i_pop_ready (i_done_ready[d]),
         .o_pop_data  (done_data),
@@ -953,7 +668,7 @@ module sqs_tag
         .i_flush     (i_clear),
         .i_push_valid(cancel_push[d]),
         .o_push_ready(cancel_push_ready[d]),
-        .i_push_data ({s2_tag_r, rec_s.gen}),
+        .i_push_data ({s2_tag, rec_gen}),
         .o_pop_valid (cancel_valid),
         .i_pop_ready (i_cancel_ready[d]),
         .o_pop_data  (cancel_data),
@@ -980,15 +695,15 @@ module sqs_tag
       .o_norm_room     (norm_room),
       .o_abort_room    (abort_room),
       .i_norm_valid    (norm_push),
-      .i_norm_sqid     (rec_s.sqid),
-      .i_norm_cid      (rec_s.cid),
+      .i_norm_sqid     (rec_sqid),
+      .i_norm_cid      (rec_cid),
       .i_norm_status   (end_status),
       .i_norm_err      (end_err),
       .i_abort_valid   (abort_push),
-      .i_abort_tag     (s2_tag_r),
-      .i_abort_gen     (rec_s.gen),
-      .i_abort_sqid    (rec_s.sqid),
-      .i_abort_cid     (rec_s.cid),
+      .i_abort_tag     (s2_tag),
+      .i_abort_gen     (rec_gen),
+      .i_abort_sqid    (rec_sqid),
+      .i_abort_cid     (rec_cid),
       .i_abort_cause   (end_cause),
       .o_cqe_valid     (o_cqe_valid),
       .i_cqe_ready     (i_cqe_ready),
@@ -1019,17 +734,17 @@ module sqs_tag
       bind_valid_r <= 1'b0;
       clear_done_r <= 1'b0;
     end else begin
-      drop_valid_r <= s2_valid_r && drop;
+      drop_valid_r <= drop_valid;
       drop_kind_r  <= drop_kind;
-      bind_valid_r <= s2_valid_r && bind_evt;
+      bind_valid_r <= bind_valid;
       clear_done_r <= i_clear;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    bind_tag_r <= s2_tag_r;
-    bind_gen_r <= s2_gen_r;
-    bind_de_r  <= s2_de_r;
+    bind_tag_r <= s2_tag;
+    bind_gen_r <= s2_gen;
+    bind_de_r  <= s2_de;
   end
 
   assign o_drop_valid = drop_valid_r;
@@ -1054,7 +769,7 @@ module sqs_tag
         open_r[ins_s2_tag_r] <= 1'b1;
       end
       if (end_event) begin
-        open_r[s2_tag_r] <= 1'b0;
+        open_r[s2_tag] <= 1'b0;
       end
     end
   end
@@ -1062,22 +777,11 @@ module sqs_tag
   a_insert_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ins_commit |-> !open_r[ins_s2_tag_r]);
   a_end_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_event |-> open_r[s2_tag_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_event |-> open_r[s2_tag]);
   a_end_is_unlink :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) end_event == unl_valid);
-  a_end_one_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(norm_push && abort_push));
-  a_free_at_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      unl_valid |-> (s2_kind_r == LANE_DONE) ? rec_d.count == 8'd1 : rec_d.count == '0);
-  a_aborting_has_bursts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s2_valid_r && s2_live && rec_d.phase == PH_ABORTING |-> rec_d.count != '0);
   a_empty_matches_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_table_empty == (open_r == '0));
-  a_walk_on_list :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s2_valid_r && s2_kind_r == LANE_WALK |-> s2_live && rec_s.sqid == s2_sqid_r);
   a_insert_has_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ins_accept |-> free_avail);
   a_edesc_room :
@@ -1087,21 +791,9 @@ module sqs_tag
   a_cancel_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (cancel_push & ~cancel_push_ready) == '0);
-  a_one_lane_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {pick_abort, pick_walk, pick_rest}
-  ));
-  a_abort_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alive_r && i_abt_valid && abort_ok |-> o_abt_ready);
-  a_walk_turn :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      walk_any && rest_any && pick_rest ##1 walk_any && rest_any && !pick_abort |-> pick_walk);
   a_clear_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_clear |-> o_edesc_valid == '0 && o_done_valid == '0 && o_cancel_valid == '0);
-  a_silent_no_cancel :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_silent |-> cancel_push == '0);
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_ins_ready && o_desc_ready == '0
       && o_edone_ready == '0 && !o_cpl_ready && !o_abt_ready);
@@ -1112,7 +804,7 @@ module sqs_tag
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_sq_ins_busy));
   a_end_cpl_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      unl_valid && !i_silent |-> o_sq_cpl_busy[rec_s.sqid]);
+      unl_valid && !i_silent |-> o_sq_cpl_busy[rec_sqid]);
 
   // an insert is counted, and a completion held, with no gap
   for (genvar q = 0; q < NUM_Q; q++) begin : g_busy_checks
