@@ -29,7 +29,6 @@ module sqs_ram_2w1r #(
   logic [       GROUPS-1:0]                 rd_part;
   logic [       GROUPS-1:0]                 rd_part_r;
   logic [  GROUP_WIDTH-1:0]                 rd_group;
-  logic [  GROUP_WIDTH-1:0]                 rd_group_r;
   logic                                     rd_copy;
   logic [        WIDTH-1:0]                 rd_data0;
   logic [        WIDTH-1:0]                 rd_data1;
@@ -93,14 +92,16 @@ module sqs_ram_2w1r #(
     lvt_padded[DEPTH-1:0] = lvt_r;
   end
 
-  // The table is read in two steps. The low address bits pick one entry of
-  // every group in the read cycle and the registered high bits pick the group
-  // in the next, which takes half the select off the read address path.
+  // The table is read in two steps. In the read cycle the low address bits
+  // pick one entry of every group, and the high bits clear it in every group
+  // but their own. The next cycle ORs the groups. This takes half the select
+  // off the read address path and adds only the OR to the data path.
   assign lvt_groups = lvt_padded;
 
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
-      rd_part[group] = lvt_groups[group][i_rd_addr[LOW_WIDTH-1:0]];
+      rd_part[group] = lvt_groups[group][i_rd_addr[LOW_WIDTH-1:0]]
+          && (rd_group == GROUP_WIDTH'(group));
     end
   end
 
@@ -112,12 +113,11 @@ module sqs_ram_2w1r #(
 
   always_ff @(posedge i_clk) begin
     if (i_rd_en) begin
-      rd_part_r  <= rd_part;
-      rd_group_r <= rd_group;
+      rd_part_r <= rd_part;
     end
   end
 
-  assign rd_copy   = rd_part_r[rd_group_r];
+  assign rd_copy   = rd_part_r != '0;
   assign o_rd_data = rd_copy ? rd_data1 : rd_data0;
 
 `ifndef SYNTHESIS
