@@ -953,11 +953,14 @@ sqs_tag to sqs_tdn           ``sq_ins_busy[q]``, high in the cycle after an
                              insert for SQ q is accepted (its stage 2). From
                              the next cycle the tag is counted in ``q_live``
                              and a walk started then visits it.
-sqs_tag to sqs_tdn, sqs_rst  ``sq_cpl_busy[q]``, high from the stage 2 that
-                             ends a tag of SQ q with a completion until the
-                             cycle that completion is taken on ``o_cqe``,
-                             inclusive. A tag in stage 2 is still counted in
-                             ``q_live``, so the two together show the command
+sqs_tag to sqs_tdn, sqs_rst  ``sq_cpl_busy[q]``, high in the stage 2 of every
+                             done report, completion request, abort or walk
+                             step on a live tag of SQ q outside silent mode,
+                             and after it until the completion that it emits
+                             is taken on ``o_cqe``, inclusive. It is high for
+                             that one cycle alone when the operation ends no
+                             tag. A tag in stage 2 is still counted in
+                             ``q_live``, so the two together show a command
                              without a gap.
 sqs_tag to sqs_tdn, sqs_rst  ``cpl_busy``, any bit of ``sq_cpl_busy``
 sqs_evt to sqs_tag           abort stream (tag, generation, cause)

@@ -232,6 +232,7 @@ module sqs_tag
 
   // stage 2 outcome
   logic                                            dyn_en;
+  logic                                            may_end;
   logic        [    DYN_W-1:0]                     dyn_new;
   logic                                            step_valid;
   logic                                            drop_valid;
@@ -534,6 +535,7 @@ module sqs_tag
       .o_rec_gen    (rec_gen),
       .o_rec_aer    (rec_aer),
       .o_dyn_en     (dyn_en),
+      .o_may_end    (may_end),
       .o_dyn        (dyn_new),
       .o_end        (unl_valid),
       .o_norm_push  (norm_push),
@@ -722,6 +724,8 @@ module sqs_tag
       .o_q_cpl_valid   (o_q_cpl_valid),
       .o_q_cpl_sqid    (o_q_cpl_sqid),
       .o_abort_emit    (o_abort_emit),
+      .i_stage_valid   (may_end && !i_silent),
+      .i_stage_sqid    (rec_sqid),
       .o_sq_busy       (o_sq_cpl_busy),
       .o_busy          (o_cpl_busy)
   );

@@ -55,7 +55,9 @@ module sqs_tag_cpl
     output logic [QID_W-1:0] o_q_cpl_sqid,
     output logic             o_abort_emit,
 
-    // completions not yet taken, per SQ
+    // completions not yet taken, per SQ, from the stage 2 that may end a tag
+    input  logic             i_stage_valid,
+    input  logic [QID_W-1:0] i_stage_sqid,
     output logic [NUM_Q-1:0] o_sq_busy,
     output logic             o_busy
 );
@@ -111,8 +113,7 @@ module sqs_tag_cpl
   logic   [                  NUM_Q-1:0] abort_held;
   logic                                 abort_held_any;
   logic   [                  QID_W-1:0] abort_held_sqid;
-  logic   [                  QID_W-1:0] push_sqid;
-  logic   [                  NUM_Q-1:0] push_busy;
+  logic   [                  NUM_Q-1:0] stage_busy;
   logic   [                  NUM_Q-1:0] out_busy;
 
   // buffers, emptied for as long as the block is silent
@@ -281,18 +282,17 @@ module sqs_tag_cpl
   assign o_q_cpl_sqid = q_cpl_sqid_r;
   assign o_abort_emit = abort_emit_r;
 
-  // busy from the stage-2 push until the completion is taken at the port
-  assign push_sqid = i_abort_valid ? i_abort_sqid : i_norm_sqid;
-
+  // Stage 2 marks its SQ busy whenever the operation may end a tag, not only
+  // when it does, which keeps the decision off the path to the outputs.
   always_comb begin
     for (int q = 0; q < NUM_Q; q++) begin
-      push_busy[q] = (i_norm_valid || i_abort_valid) && (push_sqid == QID_W'(q));
-      out_busy[q]  = out_valid_r && (out_sqid_r == QID_W'(q));
+      stage_busy[q] = i_stage_valid && (i_stage_sqid == QID_W'(q));
+      out_busy[q]   = out_valid_r && (out_sqid_r == QID_W'(q));
     end
   end
 
-  assign o_sq_busy = push_busy | norm_held | abort_held | out_busy;
-  assign o_busy = i_norm_valid || i_abort_valid || norm_valid || abort_valid || out_valid_r;
+  assign o_sq_busy = stage_busy | norm_held | abort_held | out_busy;
+  assign o_busy = i_stage_valid || norm_valid || abort_valid || out_valid_r;
 
 `ifndef SYNTHESIS
   logic cqe_stall;
@@ -323,9 +323,14 @@ module sqs_tag_cpl
   a_abort_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       abort_held_any == abort_valid && (!abort_valid || abort_held_sqid == abort_sqid));
-  a_push_busy :
+  a_push_staged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_norm_valid || i_abort_valid |-> o_sq_busy[push_sqid]);
+      i_norm_valid || i_abort_valid |-> i_stage_valid);
+  a_push_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_norm_valid |-> o_sq_busy[i_norm_sqid]);
+  a_abort_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_abort_valid |-> o_sq_busy[i_abort_sqid]);
   a_cqe_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cqe_valid |-> o_sq_busy[o_cqe_sqid]);
   a_busy_any :

@@ -50,6 +50,7 @@ module sqs_tag_decide
 
     // record write and end of the tag
     output logic                  o_dyn_en,
+    output logic                  o_may_end,
     output logic   [   DYN_W-1:0] o_dyn,
     output logic                  o_end,
     output logic                  o_norm_push,
@@ -328,6 +329,7 @@ module sqs_tag_decide
   assign o_rec_gen = rec_s.gen;
   assign o_rec_aer = rec_s.aer;
   assign o_dyn_en = s2_valid_r && (dyn_wr || end_tag);
+  assign o_may_end = s2_valid_r && s2_live && s2_kind_r != LANE_DESC;
   assign o_dyn = dyn_new;
   assign o_end = unl_valid;
   assign o_norm_push = norm_push;
@@ -356,6 +358,8 @@ module sqs_tag_decide
   a_walk_on_list :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_valid_r && s2_kind_r == LANE_WALK |-> s2_live && rec_s.sqid == s2_sqid_r);
+  a_may_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unl_valid |-> o_may_end);
   a_silent_no_cancel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_silent |-> cancel_push == '0);
 `endif

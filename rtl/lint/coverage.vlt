@@ -9,7 +9,7 @@ coverage_off -file "*/sqs_dmq.sv" -lines 295
 coverage_off -file "*/sqs_dmq.sv" -lines 345
 
 // the lane kind register is loaded only with the five named kinds
-coverage_off -file "*/sqs_tag_decide.sv" -lines 280-281
+coverage_off -file "*/sqs_tag_decide.sv" -lines 281-282
 
 // the head and slot state registers are loaded only with their named states
 coverage_off -file "*/sqs_tdn.sv" -lines 427
