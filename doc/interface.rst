@@ -564,14 +564,14 @@ Teardown of an SQ
 
 A delete slot makes the SQ draining, sends the fence and starts a delete walk
 (cause SQ_DELETED) at once, so tags that are QUEUED or at count 0 are freed
-even while the fetch engine waits for a free tag. After the fence acknowledge
-it runs a second delete walk, which takes the commands inserted in the
-meantime. Tags with bursts in flight become ABORTING and get a cancel, and
-each leaves the list when its count reaches 0. The slot then waits for the
-list to be empty and for every completion that entered the completion buffer
-before that to be taken by the CQ post engine, makes the SQ deleted and writes
-the done entry. Firmware must post the host's Delete completion only after it
-has read that entry.
+even while the fetch engine waits for a free tag. After the fence acknowledge,
+once every insert taken up to it is in the SQ's list, it runs a second delete
+walk, which takes the commands inserted in the meantime. Tags with bursts in
+flight become ABORTING and get a cancel, and each leaves the list when its
+count reaches 0. The slot then waits until the list is empty and every
+completion of the SQ has been taken by the CQ post engine, makes the SQ
+deleted and writes the done entry. Firmware must post the host's Delete
+completion only after it has read that entry.
 
 A queue fault (from event handling) runs the same teardown with cause
 QUEUE_FAULT, leaves the SQ deleted and writes an unsolicited done entry with
@@ -651,16 +651,24 @@ controller-fatal. The stuck stage is then reset without its quiesce
 acknowledge, but only once its tap shows no outstanding and no open burst,
 so that no AXI transaction is cut. CSTS.RDY stays set until then.
 
-A single-engine reset (RESET_ENGINE) never breaks this order. In every one
-of its phases (taken in the same cycle as the start of the sequence,
-draining, in reset, or releasing) the sequence takes over from it at step 1:
+A single-engine reset (RESET_ENGINE) never breaks this order. The sequence
+starts in the cycle the CC or NSSR write is taken, or for FLR in the cycle the
+request leaves the synchronizer, the second cycle after the first one with
+``i_flr_req`` high. In every phase of a single reset (taken in that same cycle, draining, in
+reset, or releasing) the sequence takes over from it at step 1:
 
 * the single reset is abandoned and its command ends FLUSHED;
 * its engine's ``o_erst_req``, if high, falls in the cycle after the sequence
-  starts, while its ``o_qsc_req`` stays high with every other one;
+  starts, while its ``o_qsc_req`` stays high;
 * the engine is reset again in the turn of its stage, and its reset request
   rises only after the engine has lowered ``i_erst_done`` from the abandoned
   reset, so a done left high from that reset never counts for the stage.
+
+A single reset taken in the cycle the sequence starts raises its engine's
+``o_qsc_req`` in the next cycle, ahead of the other quiesce requests. One that
+was releasing has already lowered both requests, and its engine's
+``o_qsc_req`` rises with the others, or later once the engine has lowered
+``i_qsc_ack``.
 
 An abrupt shutdown or a controller-fatal event raises every quiesce request
 but resets no engine. A single-engine reset running then stays in its phase,
@@ -672,9 +680,11 @@ Shutdown
 
 A CC write with SHN = 01 (normal) in READY sets SHST to 01 and raises
 ``o_gfence``. Once ``i_gfence_ack`` is high, the block waits until the table
-is empty, no completion waits on ``o_cqe`` and every CQ's completion count is
-0, all for 4 cycles in a row, then sets SHST to 10 (SHN_DONE). If that has not happened within ``SHN_TIMEOUT`` cycles of the
-fence acknowledge, the rest is handled as an abrupt shutdown.
+is empty with no insert still being entered, every completion has been taken
+on ``o_cqe`` and every CQ's completion count is 0, all for 4 cycles in a row,
+then sets SHST to 10 (SHN_DONE). If that has not happened within
+``SHN_TIMEOUT`` cycles of the fence acknowledge, the rest is handled as an
+abrupt shutdown.
 
 A CC write with SHN = 10 (abrupt) in READY or SHN_WAIT sets SHST to 01,
 raises ``o_gfence``, starts silent mode and raises every quiesce request. Once
@@ -936,7 +946,9 @@ unit boundary                signals
 ============================ ================================================
 sqs_qctx to all              ``sq_state``, ``sq_epoch``, ``sq_cqid``,
                              ``sq_fenced``, ``cq_state`` (flops), ``cq_busy``
-                             (completion count above 0) and ``cq_any_busy``
+                             (completion count above 0), ``cq_any_busy`` and
+                             ``ctx_busy`` (a queue command or controller
+                             pulse taken in this cycle, not yet in the flops)
 sqs_tdn to sqs_qctx          pulses ``cre_sq``, ``cre_cq``, ``del_sq_start``,
                              ``del_sq_end``, ``del_cq`` with QIDs, only when
                              ``qctl_space`` is high and the state allows them
@@ -947,13 +959,12 @@ sqs_tdn to sqs_tag           ``walk_start[s]`` pulse with SQID, find flag,
                              ``walk_found[s]``; one walk per slot at a time
 sqs_tag to sqs_tdn, sqs_evt  ``q_live`` (list not empty), ``q_wdg_live``,
                              ``q_cpl`` pulse with SQID on every completion
-                             emitted, ``table_empty``, ``cqe_count``
-                             (completion buffer occupancy)
-sqs_tag to sqs_tdn           ``sq_ins_busy[q]``, high in the cycle after an
+                             emitted, ``table_empty``
+sqs_tag to sqs_tdn, sqs_rst  ``sq_ins_busy[q]``, high in the cycle after an
                              insert for SQ q is accepted (its stage 2). From
                              the next cycle the tag is counted in ``q_live``
                              and a walk started then visits it.
-sqs_tag to sqs_tdn, sqs_rst  ``sq_cpl_busy[q]``, high in the stage 2 of every
+sqs_tag to sqs_tdn           ``sq_cpl_busy[q]``, high in the stage 2 of every
                              done report, completion request, abort or walk
                              step on a live tag of SQ q outside silent mode,
                              and after it until the completion that it emits
@@ -962,14 +973,15 @@ sqs_tag to sqs_tdn, sqs_rst  ``sq_cpl_busy[q]``, high in the stage 2 of every
                              tag. A tag in stage 2 is still counted in
                              ``q_live``, so the two together show a command
                              without a gap.
-sqs_tag to sqs_tdn, sqs_rst  ``cpl_busy``, any bit of ``sq_cpl_busy``
+sqs_tag to sqs_rst           ``cpl_busy``, any bit of ``sq_cpl_busy``
 sqs_evt to sqs_tag           abort stream (tag, generation, cause)
 sqs_dmq to sqs_tag           ``de_hold`` per data engine
 sqs_rst to sqs_tag           ``silent`` level, ``tbl_clear`` pulse answered
                              by ``clear_done`` within 8 cycles,
                              ``gfence_acked`` level
-sqs_rst to sqs_dmq           ``quiesce_all`` level, ``reset_seq`` pulse
-                             answered by ``reset_seq_done``; ``all_drained``
+sqs_rst to sqs_dmq           ``quiesce_all`` and ``resetting`` levels,
+                             ``reset_seq`` pulse answered by
+                             ``reset_seq_done``; ``all_drained``
 sqs_tdn to sqs_dmq           engine reset stream (data engine index),
                              answered by ``eng_rst_done``
 sqs_evt to sqs_rst           ``fatal`` level, cleared by ``q_clear``

@@ -5,15 +5,17 @@
 
 // the two-bit sequence and single-reset states use all four codes, so the
 // default arms of their cases are never taken
-coverage_off -file "*/sqs_dmq.sv" -lines 295
-coverage_off -file "*/sqs_dmq.sv" -lines 345
+coverage_off -file "*/sqs_dmq.sv" -lines 311
+coverage_off -file "*/sqs_dmq.sv" -lines 361
 
 // the lane kind register is loaded only with the five named kinds
 coverage_off -file "*/sqs_tag_decide.sv" -lines 281-282
 
-// the head and slot state registers are loaded only with their named states
-coverage_off -file "*/sqs_tdn.sv" -lines 427
-coverage_off -file "*/sqs_tdn_slot.sv" -lines 169
+// the head state register is loaded only with its named states
+coverage_off -file "*/sqs_tdn_head.sv" -lines 263
+
+// the three-bit slot state uses all eight codes
+coverage_off -file "*/sqs_tdn_slot.sv" -lines 136
 
 // The 32-bit age of a queue saturates only after 2^32 cycles without a
 // completion, which no simulation reaches. The age is kept in a RAM, so a
