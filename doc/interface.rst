@@ -45,15 +45,15 @@ Derived widths: ``TAG_W = clog2(NUM_TAGS)``, ``QID_W = clog2(NUM_IOQ+1)``
 
 Engines are numbered for the quiesce, reset and tap port groups:
 
-=================== ======================= ================================
-engine index        engine                  AXI ID on its port
-=================== ======================= ================================
-0                   SQ fetch                SQID
-1 to NUM_DMA        read engines RD0, RD1.. tag of the command
-NUM_DMA+1 to 2N     write engines WR0, WR1.. tag of the command
-2*NUM_DMA+1         CQ post                 CQID
-2*NUM_DMA+2         MSI-X                   any
-=================== ======================= ================================
+======================= ========================== ====================
+engine index            engine                     AXI ID on its port
+======================= ========================== ====================
+0                       SQ fetch                   SQID
+1 to NUM_DMA            read engines RD0, RD1 ...  tag of the command
+NUM_DMA+1 to 2*NUM_DMA  write engines WR0, WR1 ... tag of the command
+2*NUM_DMA+1             CQ post                    CQID
+2*NUM_DMA+2             MSI-X                      any
+======================= ========================== ====================
 
 The data engines alone have descriptor, done and cancel ports, numbered
 ``d = 0`` to ``2*NUM_DMA-1`` (RD0 first, WR0 at ``d = NUM_DMA``); data engine
