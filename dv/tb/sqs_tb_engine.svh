@@ -18,6 +18,13 @@ virtual class sqs_engine_base;
   int quiesces;
   int resets;
   bit hold_ack;
+  bit hold_done;
+  bit hold_release;
+
+  // cycles an acknowledge stays high after its request falls
+  int linger;
+  int ack_left;
+  int done_left;
 
   function new(virtual sqs_eru_if vif, sqs_tb_cfg cfg, sqs_axi_master port, int eng, string name,
                longint unsigned seed);
@@ -44,6 +51,8 @@ virtual class sqs_engine_base;
     was_resetting = 0;
     ack_wait = 0;
     rst_wait = 0;
+    ack_left = 0;
+    done_left = 0;
   endfunction
 
   function bit running();
@@ -69,23 +78,40 @@ virtual class sqs_engine_base;
     was_resetting = erst_req;
   endfunction
 
+  // A request that falls alone leaves the other acknowledge as it is, so a reset request
+  // taken back while the quiesce request stays high leaves the engine quiesced. The hold
+  // flags let a test keep the engine in one phase of the handshake.
   function void drive_handshake();
     if (!qsc_req) begin
-      qsc_ack = 0;
+      if (!hold_release) begin
+        if (qsc_ack && ack_left > 0) begin
+          ack_left--;
+        end else begin
+          qsc_ack = 0;
+        end
+      end
     end else if (!qsc_ack && !hold_ack && drained()) begin
       if (ack_wait > 0) begin
         ack_wait--;
       end else begin
         qsc_ack = 1;
+        ack_left = linger;
       end
     end
     if (!erst_req) begin
-      erst_done = 0;
+      if (!hold_release) begin
+        if (erst_done && done_left > 0) begin
+          done_left--;
+        end else begin
+          erst_done = 0;
+        end
+      end
     end else if (!erst_done) begin
       if (rst_wait > 0) begin
         rst_wait--;
-      end else begin
+      end else if (!hold_done) begin
         erst_done = 1;
+        done_left = linger;
       end
     end
     vif.i_qsc_ack[eng] <= qsc_ack;
