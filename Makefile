@@ -164,7 +164,7 @@ coverage:
 # equivalence of the routed netlist with the RTL; a unit that alone passes
 # 40,000 cells at the default sizes runs at the sizes given here
 PNR_UNITS ?= sqs_rst sqs_csr sqs_tdn sqs_qctx sqs_evt sqs_dmq sqs_tag
-PNR_SIZE_sqs_tag ?= 1024:32:4
+PNR_SIZE_sqs_tag ?= 1024:16:4
 PNR_SIZE_sqs_dmq ?= 1024:64:3
 PNR_CORES ?= 3
 PNR_SDC := syn/unit.sdc
