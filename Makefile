@@ -111,15 +111,25 @@ synth:
 	  $(SYNTH_CMD) > $(BUILD)/synth/synth.log 2>&1 || { tail -20 $(BUILD)/synth/synth.log; exit 1; }
 	@$(SYNTH_REPORT) $(BUILD)/synth $(MACROS)
 
-# proofs of the in-flight table at 4 tags and 2 queues, failing on any result but a pass
+# proofs at 4 tags, 2 queues and one engine per direction, failing on any
+# result but a pass
 FORMAL_OUT = $(abspath $(BUILD))/formal
+FORMAL_PROOFS := sqs_tag sqs_dmq sqs_tdn sqs_fifo
 
 formal:
 	@command -v sby > /dev/null || { echo "formal: sby not found"; exit 1; }
+	@rm -rf $(FORMAL_OUT)
 	@mkdir -p $(FORMAL_OUT)
-	@cd formal && sby -f -j $(JOBS) --prefix $(FORMAL_OUT)/sqs_tag sqs_tag.sby \
-	  > $(FORMAL_OUT)/sqs_tag.log 2>&1; status=$$?; \
-	  grep -E "DONE|Assert failed|Unreached" $(FORMAL_OUT)/sqs_tag.log; exit $$status
+	@cd formal && for proof in $(FORMAL_PROOFS); do \
+	  ( sby -f -j $(JOBS) --prefix $(FORMAL_OUT)/$$proof $$proof.sby > $(FORMAL_OUT)/$$proof.log 2>&1; \
+	    echo $$? > $(FORMAL_OUT)/$$proof.rc ) & \
+	done; wait
+	@status=0; for proof in $(FORMAL_PROOFS); do \
+	  grep -E "DONE|Assert failed|Unreached|failed assertion" $(FORMAL_OUT)/$$proof.log; \
+	  rc=$$(cat $(FORMAL_OUT)/$$proof.rc 2> /dev/null || echo missing); \
+	  if [ "$$rc" = 0 ]; then echo "formal $$proof: pass"; \
+	  else echo "formal $$proof: FAIL ($$rc), see $(FORMAL_OUT)/$$proof.log"; status=1; fi; \
+	done; exit $$status
 
 check-tools:
 	@for tool in $(CHECKED_TOOLS); do \

@@ -9,3 +9,9 @@ sqs_tb_pkg.sv
 ../tests/sqs_review_tests_pkg.sv
 ../tests/sqs_directed_tests_pkg.sv
 tb_top.sv
+../../formal/sqs_fifo_props.sv
+../../formal/sqs_fifo_bind.sv
+../../formal/sqs_dmq_props.sv
+../../formal/sqs_dmq_bind.sv
+../../formal/sqs_tdn_props.sv
+../../formal/sqs_tdn_bind.sv

@@ -1,0 +1,194 @@
+module fv_sqs_tdn
+  import sqs_pkg::*;
+#(
+    localparam int FV_CID_W = 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Tickets are 0 or 1, and either is followed. The unit only carries
+    // tickets, so other values behave alike.
+    input logic                   i_cmd_valid,
+    input fw_op_e                 i_cmd_op,
+    input logic                   i_cmd_ticket,
+    input logic   [QID_ARG_W-1:0] i_cmd_sqid,
+    input logic   [QID_ARG_W-1:0] i_cmd_cqid,
+    input logic   [ FV_CID_W-1:0] i_cmd_cid,
+    input logic   [          3:0] i_cmd_eng,
+
+    input logic i_done_pop,
+
+    input qstate_e [NUM_Q-1:0]            i_sq_state,
+    input logic    [NUM_Q-1:0][QID_W-1:0] i_sq_cqid,
+    input logic    [NUM_Q-1:0]            i_sq_fenced,
+    input qstate_e [NUM_Q-1:0]            i_cq_state,
+    input logic    [NUM_Q-1:0]            i_cq_busy,
+    input logic                           i_qctl_space,
+
+    input logic [NUM_WALK-1:0] i_walk_done,
+    input logic [NUM_WALK-1:0] i_walk_found,
+
+    input logic [NUM_Q-1:0] i_q_live,
+    input logic [      2:0] i_cqe_count,
+    input logic             i_cqe_pop,
+
+    input logic i_eng_rst_ready,
+    input logic i_eng_rst_done,
+
+    input logic [NUM_Q-1:0] i_qfault_pend,
+
+    input logic i_flush,
+
+    input logic i_watch
+);
+
+  // entries of the done FIFO
+  localparam int DONE_DEPTH = 8;
+  localparam int FILL_W = $clog2(DONE_DEPTH + 1);
+
+  logic                cmd_ready;
+  logic                fwdone_valid;
+  logic                fwdone_ready_r;
+  logic [  FILL_W-1:0] fill_r;
+  logic [  FILL_W-1:0] fill_nxt;
+  logic [         3:0] fwdone_free;
+  logic [NUM_WALK-1:0] walk_start;
+  logic [TICKET_W-1:0] fwdone_ticket;
+  fw_op_e              fwdone_op;
+  fw_result_e          fwdone_result;
+
+  sqs_tdn u_tdn (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_cmd_valid         (i_cmd_valid),
+      .o_cmd_ready         (cmd_ready),
+      .i_cmd_op            (i_cmd_op),
+      .i_cmd_ticket        (TICKET_W'(i_cmd_ticket)),
+      .i_cmd_sqid          (i_cmd_sqid),
+      .i_cmd_cqid          (i_cmd_cqid),
+      .i_cmd_cid           (CID_W'(i_cmd_cid)),
+      .i_cmd_eng           (i_cmd_eng),
+      .o_fwdone_valid      (fwdone_valid),
+      .i_fwdone_ready      (fwdone_ready_r),
+      .o_fwdone_ticket     (fwdone_ticket),
+      .o_fwdone_op         (fwdone_op),
+      .o_fwdone_result     (fwdone_result),
+      .o_fwdone_qid        (),
+      .i_fwdone_free       (fwdone_free),
+      .o_cre_sq_valid      (),
+      .o_cre_sq_sqid       (),
+      .o_cre_sq_cqid       (),
+      .o_cre_cq_valid      (),
+      .o_cre_cq_cqid       (),
+      .o_del_sq_start_valid(),
+      .o_del_sq_start_sqid (),
+      .o_del_sq_end_valid  (),
+      .o_del_sq_end_sqid   (),
+      .o_del_cq_valid      (),
+      .o_del_cq_cqid       (),
+      .i_sq_state          (i_sq_state),
+      .i_sq_cqid           (i_sq_cqid),
+      .i_sq_fenced         (i_sq_fenced),
+      .i_cq_state          (i_cq_state),
+      .i_cq_busy           (i_cq_busy),
+      .i_qctl_space        (i_qctl_space),
+      .o_walk_start        (walk_start),
+      .o_walk_sqid         (),
+      .o_walk_find         (),
+      .o_walk_cid          (),
+      .o_walk_cause        (),
+      .i_walk_done         (i_walk_done),
+      .i_walk_found        (i_walk_found),
+      .i_q_live            (i_q_live),
+      .i_cqe_count         (i_cqe_count),
+      .i_cqe_pop           (i_cqe_pop),
+      .o_eng_rst_valid     (),
+      .i_eng_rst_ready     (i_eng_rst_ready),
+      .o_eng_rst_de        (),
+      .i_eng_rst_done      (i_eng_rst_done),
+      .i_qfault_pend       (i_qfault_pend),
+      .o_qfault_take       (),
+      .o_qfault_qid        (),
+      .i_flush             (i_flush)
+  );
+
+  // start in reset
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  a_init_reset :
+  assume property (@(posedge i_clk) !init_r || !i_rst_n);
+
+  // the command FIFO holds its head until it is taken
+  logic                                                       cmd_wait_r;
+  logic [4+1+2*QID_ARG_W+FV_CID_W+4-1:0]                      cmd_data_r;
+
+  always_ff @(posedge i_clk) begin
+    cmd_wait_r <= i_rst_n && i_cmd_valid && !cmd_ready;
+    cmd_data_r <= {i_cmd_op, i_cmd_ticket, i_cmd_sqid, i_cmd_cqid, i_cmd_cid, i_cmd_eng};
+  end
+
+  a_cmd_held :
+  assume property (@(posedge i_clk) !i_rst_n || !cmd_wait_r || (i_cmd_valid
+      && cmd_data_r == {i_cmd_op, i_cmd_ticket, i_cmd_sqid, i_cmd_cqid, i_cmd_cid, i_cmd_eng}));
+
+  // the properties, on the unit's ports
+  logic watch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (init_r) begin
+      watch_r <= i_watch;
+    end
+  end
+
+  sqs_tdn_props u_props (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cmd_valid    (i_cmd_valid),
+      .i_cmd_ready    (cmd_ready),
+      .i_cmd_op       (i_cmd_op),
+      .i_cmd_ticket   (TICKET_W'(i_cmd_ticket)),
+      .i_fwdone_valid (fwdone_valid),
+      .i_fwdone_ready (fwdone_ready_r),
+      .i_fwdone_ticket(fwdone_ticket),
+      .i_fwdone_op    (fwdone_op),
+      .i_fwdone_result(fwdone_result),
+      .i_walk_start   (walk_start),
+      .i_walk_done    (i_walk_done),
+      .i_flush        (i_flush),
+      .i_watch        (TICKET_W'(watch_r))
+  );
+
+  // firmware reuses a ticket only after its done entry
+  a_ticket_fresh :
+  assume property (@(posedge i_clk) !i_rst_n || !(i_cmd_valid && cmd_ready)
+      || TICKET_W'(i_cmd_ticket) != TICKET_W'(watch_r) || u_props.pend_r[0] == '0);
+
+  // The done FIFO is read by firmware at will. Its ready and free count lag
+  // its fill by a cycle, as the FIFO's own flags do.
+  always_comb begin
+    fill_nxt = fill_r + FILL_W'(fwdone_valid && fwdone_ready_r) - FILL_W'(i_done_pop && fill_r != '0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_r         <= '0;
+      fwdone_ready_r <= 1'b0;
+    end else begin
+      fill_r         <= fill_nxt;
+      fwdone_ready_r <= fill_nxt != FILL_W'(DONE_DEPTH);
+    end
+  end
+
+  assign fwdone_free = fwdone_ready_r ? 4'(DONE_DEPTH - int'(fill_r)) : '0;
+
+  // the table reports done only for a walk it runs, and found only with done
+  a_walk_done :
+  assume property (@(posedge i_clk) !i_rst_n || (i_walk_done & ~u_props.walk_busy_r) == '0);
+  a_walk_found :
+  assume property (@(posedge i_clk) !i_rst_n || (i_walk_found & ~i_walk_done) == '0);
+
+endmodule

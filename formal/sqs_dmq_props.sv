@@ -1,0 +1,246 @@
+module sqs_dmq_props
+  import sqs_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // engine handshakes
+    input logic [NUM_ENG-1:0] i_qsc_req,
+    input logic [NUM_ENG-1:0] i_qsc_ack,
+    input logic [NUM_ENG-1:0] i_erst_req,
+    input logic [NUM_ENG-1:0] i_erst_done,
+
+    // taps
+    input logic [NUM_ENG-1:0] i_tap_arvalid,
+    input logic [NUM_ENG-1:0] i_tap_arready,
+    input logic [NUM_ENG-1:0] i_tap_rvalid,
+    input logic [NUM_ENG-1:0] i_tap_rready,
+    input logic [NUM_ENG-1:0] i_tap_rlast,
+    input logic [NUM_ENG-1:0] i_tap_awvalid,
+    input logic [NUM_ENG-1:0] i_tap_awready,
+    input logic [NUM_ENG-1:0] i_tap_wvalid,
+    input logic [NUM_ENG-1:0] i_tap_wready,
+    input logic [NUM_ENG-1:0] i_tap_wlast,
+    input logic [NUM_ENG-1:0] i_tap_bvalid,
+    input logic [NUM_ENG-1:0] i_tap_bready,
+
+    // controller sequence
+    input logic i_quiesce_all,
+    input logic i_reset_seq,
+    input logic i_reset_seq_done,
+
+    // single-engine reset
+    input logic i_eng_rst_valid,
+    input logic i_eng_rst_ready,
+    input logic i_eng_rst_done
+);
+
+  localparam int BURST_W = 16;
+
+  function automatic int stage_of(int e);
+    if (e == ENG_FETCH) return 0;
+    if (e < ENG_WR0) return 1;
+    if (e < ENG_CQP) return 2;
+    if (e == ENG_CQP) return 3;
+    return 4;
+  endfunction
+
+  // bursts seen on each tap, up to the cycle before
+  logic [NUM_ENG-1:0][BURST_W-1:0] rd_out_r;
+  logic [NUM_ENG-1:0][BURST_W-1:0] wr_out_r;
+  logic [NUM_ENG-1:0]              w_open_r;
+  logic [NUM_ENG-1:0]              ar_take;
+  logic [NUM_ENG-1:0]              r_take;
+  logic [NUM_ENG-1:0]              r_end;
+  logic [NUM_ENG-1:0]              aw_take;
+  logic [NUM_ENG-1:0]              w_take;
+  logic [NUM_ENG-1:0]              b_take;
+
+  assign ar_take = i_tap_arvalid & i_tap_arready;
+  assign r_take  = i_tap_rvalid & i_tap_rready;
+  assign r_end   = r_take & i_tap_rlast;
+  assign aw_take = i_tap_awvalid & i_tap_awready;
+  assign w_take  = i_tap_wvalid & i_tap_wready;
+  assign b_take  = i_tap_bvalid & i_tap_bready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_out_r <= '0;
+      wr_out_r <= '0;
+      w_open_r <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ENG; e++) begin
+        rd_out_r[e] <= rd_out_r[e] + BURST_W'(ar_take[e]) - BURST_W'(r_end[e]);
+        wr_out_r[e] <= wr_out_r[e] + BURST_W'(aw_take[e]) - BURST_W'(b_take[e]);
+        if (w_take[e]) begin
+          w_open_r[e] <= !i_tap_wlast[e];
+        end
+      end
+    end
+  end
+
+  // history of the requests and acknowledges
+  logic [NUM_ENG-1:0] erst_q_r;
+  logic [NUM_ENG-1:0] done_q_r;
+  logic               quiesce_q_r;
+  logic               quiesce_qq_r;
+  logic [NUM_ENG-1:0] erst_rise;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      erst_q_r     <= '0;
+      done_q_r     <= '0;
+      quiesce_q_r  <= 1'b0;
+      quiesce_qq_r <= 1'b0;
+    end else begin
+      erst_q_r     <= i_erst_req;
+      done_q_r     <= i_erst_done;
+      quiesce_q_r  <= i_quiesce_all;
+      quiesce_qq_r <= quiesce_q_r;
+    end
+  end
+
+  assign erst_rise = i_erst_req & ~erst_q_r;
+
+  // A controller sequence runs from the cycle after its start pulse until
+  // every quiesce falls. A reset done counts for the sequence only from a
+  // request that rose inside it.
+  logic               seq_r;
+  logic [NUM_ENG-1:0] seq_rose_r;
+  logic [NUM_ENG-1:0] seq_done_r;
+  logic [NUM_ENG-1:0] rose_now;
+  logic [NUM_ENG-1:0] earlier_done;
+
+  assign rose_now = seq_rose_r | (seq_r ? erst_rise : '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_quiesce_all) begin
+      seq_r      <= 1'b0;
+      seq_rose_r <= '0;
+      seq_done_r <= '0;
+    end else begin
+      seq_r      <= seq_r || i_reset_seq;
+      seq_rose_r <= rose_now;
+      seq_done_r <= seq_done_r | (seq_r ? rose_now & i_erst_req & i_erst_done : '0);
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENG; e++) begin
+      earlier_done[e] = 1'b1;
+      for (int other = 0; other < NUM_ENG; other++) begin
+        if (stage_of(other) < stage_of(e) && !seq_done_r[other]) begin
+          earlier_done[e] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // single-engine resets taken and not yet answered or abandoned
+  logic one_take;
+  logic one_live_r;
+
+  assign one_take = i_eng_rst_valid && i_eng_rst_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_reset_seq) begin
+      one_live_r <= 1'b0;
+    end else if (one_take) begin
+      one_live_r <= 1'b1;
+    end else if (i_eng_rst_done) begin
+      one_live_r <= 1'b0;
+    end
+  end
+
+  // each check as one expression
+  logic erst_quiesced_ok;
+  logic erst_idle_ok;
+  logic erst_rerise_ok;
+  logic seq_quiesce_ok;
+  logic seq_order_ok;
+  logic seq_done_ok;
+  logic seq_release_ok;
+  logic hold_no_reset_ok;
+  logic one_quiesce_ok;
+  logic one_take_ok;
+  logic one_done_ok;
+  logic [NUM_ENG-1:0] tap_clear;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENG; e++) begin
+      tap_clear[e] = rd_out_r[e] == '0 && wr_out_r[e] == '0 && !w_open_r[e];
+    end
+  end
+
+  assign erst_quiesced_ok = (i_erst_req & ~i_qsc_req) == '0;
+  assign erst_idle_ok = (erst_rise & ~tap_clear) == '0;
+  assign erst_rerise_ok = (erst_rise & done_q_r) == '0;
+  assign seq_quiesce_ok = !quiesce_q_r || i_qsc_req == '1;
+  assign seq_order_ok = !seq_r || (i_erst_req & ~(rose_now & earlier_done)) == '0;
+  assign seq_done_ok = !i_reset_seq_done || (seq_r && seq_done_r == '1);
+  assign seq_release_ok = !(quiesce_qq_r && !quiesce_q_r) || (i_qsc_req == '0 && i_erst_req == '0);
+  assign hold_no_reset_ok = !quiesce_q_r || seq_r || erst_rise == '0;
+  assign one_quiesce_ok = !one_take || !i_quiesce_all;
+  assign one_take_ok = !one_take || !one_live_r || i_eng_rst_done;
+  assign one_done_ok = !i_eng_rst_done || one_live_r;
+
+`ifdef FORMAL
+  `include "fv_check.svh"
+
+  // engine handshakes
+  `SQS_FV_CHECK(1, p_erst_quiesced, erst_quiesced_ok)
+  `SQS_FV_CHECK(1, p_erst_idle, erst_idle_ok)
+  `SQS_FV_CHECK(1, p_erst_rerise, erst_rerise_ok)
+
+  // controller sequence
+  `SQS_FV_CHECK(1, p_seq_quiesce, seq_quiesce_ok)
+  `SQS_FV_CHECK(1, p_seq_order, seq_order_ok)
+  `SQS_FV_CHECK(1, p_seq_done, seq_done_ok)
+  `SQS_FV_CHECK(1, p_seq_release, seq_release_ok)
+  `SQS_FV_CHECK(1, p_hold_no_reset, hold_no_reset_ok)
+
+  // single-engine reset
+  `SQS_FV_CHECK(1, p_one_quiesce, one_quiesce_ok)
+  `SQS_FV_CHECK(1, p_one_take, one_take_ok)
+  `SQS_FV_CHECK(1, p_one_done, one_done_ok)
+
+`else
+
+  // engine handshakes
+  p_erst_quiesced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_erst_req & ~i_qsc_req) == '0);
+  p_erst_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      erst_rise != '0 |-> (erst_rise & ~tap_clear) == '0);
+  p_erst_rerise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      erst_rise != '0 |-> (erst_rise & done_q_r) == '0);
+
+  // controller sequence
+  p_seq_quiesce :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) quiesce_q_r |-> i_qsc_req == '1);
+  p_seq_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seq_r |-> (i_erst_req & ~(rose_now & earlier_done)) == '0);
+  p_seq_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_reset_seq_done |-> seq_r && seq_done_r == '1);
+  p_seq_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      quiesce_qq_r && !quiesce_q_r |-> i_qsc_req == '0 && i_erst_req == '0);
+  p_hold_no_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      quiesce_q_r && !seq_r |-> erst_rise == '0);
+
+  // single-engine reset
+  p_one_quiesce :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) one_take |-> !i_quiesce_all);
+  p_one_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      one_take |-> !one_live_r || i_eng_rst_done);
+  p_one_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_eng_rst_done |-> one_live_r);
+
+`endif
+
+endmodule
