@@ -2,7 +2,6 @@ bind sqs_dmq sqs_dmq_props u_props (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_qsc_req       (o_qsc_req),
-    .i_qsc_ack       (i_qsc_ack),
     .i_erst_req      (o_erst_req),
     .i_erst_done     (i_erst_done),
     .i_tap_arvalid   (i_tap_arvalid),

@@ -6,7 +6,6 @@ module sqs_dmq_props
 
     // engine handshakes
     input logic [NUM_ENG-1:0] i_qsc_req,
-    input logic [NUM_ENG-1:0] i_qsc_ack,
     input logic [NUM_ENG-1:0] i_erst_req,
     input logic [NUM_ENG-1:0] i_erst_done,
 
@@ -102,6 +101,15 @@ module sqs_dmq_props
 
   assign erst_rise = i_erst_req & ~erst_q_r;
 
+  // taps with no burst in flight and no open write burst
+  logic [NUM_ENG-1:0] tap_clear;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENG; e++) begin
+      tap_clear[e] = rd_out_r[e] == '0 && wr_out_r[e] == '0 && !w_open_r[e];
+    end
+  end
+
   // A controller sequence runs from the cycle after its start pulse until
   // every quiesce falls. A reset done counts for the sequence only from a
   // request that rose inside it.
@@ -152,6 +160,9 @@ module sqs_dmq_props
     end
   end
 
+`ifdef FORMAL
+  `include "fv_check.svh"
+
   // each check as one expression
   logic erst_quiesced_ok;
   logic erst_idle_ok;
@@ -164,13 +175,6 @@ module sqs_dmq_props
   logic one_quiesce_ok;
   logic one_take_ok;
   logic one_done_ok;
-  logic [NUM_ENG-1:0] tap_clear;
-
-  always_comb begin
-    for (int e = 0; e < NUM_ENG; e++) begin
-      tap_clear[e] = rd_out_r[e] == '0 && wr_out_r[e] == '0 && !w_open_r[e];
-    end
-  end
 
   assign erst_quiesced_ok = (i_erst_req & ~i_qsc_req) == '0;
   assign erst_idle_ok = (erst_rise & ~tap_clear) == '0;
@@ -183,9 +187,6 @@ module sqs_dmq_props
   assign one_quiesce_ok = !one_take || !i_quiesce_all;
   assign one_take_ok = !one_take || !one_live_r || i_eng_rst_done;
   assign one_done_ok = !i_eng_rst_done || one_live_r;
-
-`ifdef FORMAL
-  `include "fv_check.svh"
 
   // engine handshakes
   `SQS_FV_CHECK(1, p_erst_quiesced, erst_quiesced_ok)

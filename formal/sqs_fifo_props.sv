@@ -61,6 +61,9 @@ module sqs_fifo_props #(
     queue_r <= queue_nxt;
   end
 
+`ifdef FORMAL
+  `include "fv_check.svh"
+
   // each check as one expression
   logic push_room_ok;
   logic push_ready_ok;
@@ -73,9 +76,6 @@ module sqs_fifo_props #(
   assign pop_valid_ok = i_pop_valid == (queue_count_r != '0);
   assign pop_data_ok = !pop || i_pop_data == queue_r[0];
   assign count_ok = i_count == queue_count_r;
-
-`ifdef FORMAL
-  `include "fv_check.svh"
 
   `SQS_FV_CHECK(1, p_fifo_push_room, push_room_ok)
   `SQS_FV_CHECK(1, p_fifo_push_ready, push_ready_ok)

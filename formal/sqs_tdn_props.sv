@@ -134,6 +134,9 @@ module sqs_tdn_props
     end
   end
 
+`ifdef FORMAL
+  `include "fv_check.svh"
+
   // each check as one expression
   logic done_once_ok;
   logic flush_end_ok;
@@ -144,9 +147,6 @@ module sqs_tdn_props
   assign flush_end_ok = !overdue;
   assign done_room_ok = !i_fwdone_valid || i_fwdone_ready;
   assign walk_one_ok = (i_walk_start & walk_busy_r) == '0;
-
-`ifdef FORMAL
-  `include "fv_check.svh"
 
   `SQS_FV_CHECK(1, p_done_once, done_once_ok)
   `SQS_FV_CHECK(2, p_flush_end, flush_end_ok)
