@@ -32,6 +32,7 @@ module fv_sqs_dmq
     input logic [NUM_DE-1:0][GEN_W-1:0] i_edone_gen,
 
     input logic i_quiesce_all,
+    input logic i_resetting,
     input logic i_reset_seq,
 
     input logic            i_eng_rst_valid,
@@ -77,6 +78,7 @@ module fv_sqs_dmq
       .i_edone_tag            (i_edone_tag),
       .i_edone_gen            (i_edone_gen),
       .i_quiesce_all          (i_quiesce_all),
+      .i_resetting            (i_resetting),
       .i_reset_seq            (i_reset_seq),
       .o_reset_seq_done       (reset_seq_done),
       .o_all_drained          (),
@@ -152,9 +154,29 @@ module fv_sqs_dmq
   a_tap :
   assume property (@(posedge i_clk) !i_rst_n || tap_ok == '1);
 
-  // The controller pulses the start once per sequence with every quiesce
-  // high, and lowers the quiesce only after the sequence has reported done.
+  // A controller reset holds i_resetting from the cycle after it starts and
+  // pulses the sequence start once, in the cycle after that, with every
+  // quiesce high. The quiesce falls only after the sequence has reported done,
+  // and i_resetting only after the quiesce.
+  logic resetting_q_r;
+  logic seq_started_r;
   logic seq_done_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resetting_q_r <= 1'b0;
+    end else begin
+      resetting_q_r <= i_resetting;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_resetting) begin
+      seq_started_r <= 1'b0;
+    end else if (i_reset_seq) begin
+      seq_started_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_quiesce_all) begin
@@ -165,16 +187,16 @@ module fv_sqs_dmq
   end
 
   a_seq_start :
-  assume property (@(posedge i_clk) !i_rst_n || !i_reset_seq
-      || (i_quiesce_all && !u_dmq.u_props.seq_r));
-  a_seq_end :
+  assume property (@(posedge i_clk) !i_rst_n
+      || i_reset_seq == (i_resetting && resetting_q_r && !seq_started_r));
+  a_seq_quiesce :
+  assume property (@(posedge i_clk) !i_rst_n || !i_reset_seq || i_quiesce_all);
+  a_quiesce_end :
   assume property (@(posedge i_clk) !i_rst_n || !u_dmq.u_props.quiesce_q_r || i_quiesce_all
       || seq_done_seen_r);
-
-  // The teardown unit offers no engine reset while a controller reset runs.
-  a_one_offer :
-  assume property (@(posedge i_clk) !i_rst_n || !i_eng_rst_valid
-      || (!i_reset_seq && !u_dmq.u_props.seq_r));
+  a_resetting_end :
+  assume property (@(posedge i_clk) !i_rst_n || !resetting_q_r || i_resetting
+      || (seq_started_r && !u_dmq.u_props.quiesce_q_r));
 
   // the proof reaches each phase
   c_seq_done :
@@ -182,11 +204,12 @@ module fv_sqs_dmq
   c_one_done :
   cover property (@(posedge i_clk) i_rst_n && eng_rst_done);
   c_one_then_seq :
-  cover property (@(posedge i_clk) i_rst_n && i_reset_seq && u_dmq.u_props.one_live_r);
+  cover property (@(posedge i_clk) i_rst_n && i_resetting && !resetting_q_r
+      && u_dmq.u_props.one_live_r && erst_req_q_r != '0);
   c_reset_unacked :
   cover property (@(posedge i_clk) i_rst_n && (erst_req & ~erst_req_q_r & ~i_qsc_ack) != '0);
   c_fatal_hold :
-  cover property (@(posedge i_clk) i_rst_n && i_quiesce_all && !u_dmq.u_props.seq_r
+  cover property (@(posedge i_clk) i_rst_n && i_quiesce_all && !i_resetting
       && u_dmq.u_props.one_live_r && !eng_rst_ready);
 
 endmodule

@@ -56,6 +56,7 @@ module fv_sqs_tdn
   logic [TICKET_W-1:0] fwdone_ticket;
   fw_op_e              fwdone_op;
   fw_result_e          fwdone_result;
+  logic [   QID_W-1:0] fwdone_qid;
 
   sqs_tdn u_tdn (
       .i_clk               (i_clk),
@@ -73,7 +74,7 @@ module fv_sqs_tdn
       .o_fwdone_ticket     (fwdone_ticket),
       .o_fwdone_op         (fwdone_op),
       .o_fwdone_result     (fwdone_result),
-      .o_fwdone_qid        (),
+      .o_fwdone_qid        (fwdone_qid),
       .i_fwdone_free       (fwdone_free),
       .o_cre_sq_valid      (),
       .o_cre_sq_sqid       (),
@@ -156,6 +157,7 @@ module fv_sqs_tdn
       .i_fwdone_ticket(fwdone_ticket),
       .i_fwdone_op    (fwdone_op),
       .i_fwdone_result(fwdone_result),
+      .i_fwdone_qid   (fwdone_qid),
       .i_walk_start   (walk_start),
       .i_walk_done    (i_walk_done),
       .i_flush        (i_flush),

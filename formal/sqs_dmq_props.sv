@@ -6,6 +6,7 @@ module sqs_dmq_props
 
     // engine handshakes
     input logic [NUM_ENG-1:0] i_qsc_req,
+    input logic [NUM_ENG-1:0] i_qsc_ack,
     input logic [NUM_ENG-1:0] i_erst_req,
     input logic [NUM_ENG-1:0] i_erst_done,
 
@@ -25,7 +26,7 @@ module sqs_dmq_props
 
     // controller sequence
     input logic i_quiesce_all,
-    input logic i_reset_seq,
+    input logic i_resetting,
     input logic i_reset_seq_done,
 
     // single-engine reset
@@ -79,26 +80,37 @@ module sqs_dmq_props
   end
 
   // history of the requests and acknowledges
+  logic [NUM_ENG-1:0] qsc_q_r;
+  logic [NUM_ENG-1:0] ack_q_r;
   logic [NUM_ENG-1:0] erst_q_r;
   logic [NUM_ENG-1:0] done_q_r;
   logic               quiesce_q_r;
   logic               quiesce_qq_r;
+  logic               resetting_q_r;
+  logic [NUM_ENG-1:0] qsc_rise;
   logic [NUM_ENG-1:0] erst_rise;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      erst_q_r     <= '0;
-      done_q_r     <= '0;
-      quiesce_q_r  <= 1'b0;
-      quiesce_qq_r <= 1'b0;
+      qsc_q_r       <= '0;
+      ack_q_r       <= '0;
+      erst_q_r      <= '0;
+      done_q_r      <= '0;
+      quiesce_q_r   <= 1'b0;
+      quiesce_qq_r  <= 1'b0;
+      resetting_q_r <= 1'b0;
     end else begin
-      erst_q_r     <= i_erst_req;
-      done_q_r     <= i_erst_done;
-      quiesce_q_r  <= i_quiesce_all;
-      quiesce_qq_r <= quiesce_q_r;
+      qsc_q_r       <= i_qsc_req;
+      ack_q_r       <= i_qsc_ack;
+      erst_q_r      <= i_erst_req;
+      done_q_r      <= i_erst_done;
+      quiesce_q_r   <= i_quiesce_all;
+      quiesce_qq_r  <= quiesce_q_r;
+      resetting_q_r <= i_resetting;
     end
   end
 
+  assign qsc_rise  = i_qsc_req & ~qsc_q_r;
   assign erst_rise = i_erst_req & ~erst_q_r;
 
   // taps with no burst in flight and no open write burst
@@ -110,26 +122,23 @@ module sqs_dmq_props
     end
   end
 
-  // A controller sequence runs from the cycle after its start pulse until
-  // every quiesce falls. A reset done counts for the sequence only from a
+  // The controller reset is seen from the cycle after it starts, for as long
+  // as i_resetting is high. A reset done counts for it only when it answers a
   // request that rose inside it.
-  logic               seq_r;
   logic [NUM_ENG-1:0] seq_rose_r;
   logic [NUM_ENG-1:0] seq_done_r;
   logic [NUM_ENG-1:0] rose_now;
   logic [NUM_ENG-1:0] earlier_done;
 
-  assign rose_now = seq_rose_r | (seq_r ? erst_rise : '0);
+  assign rose_now = seq_rose_r | (i_resetting ? erst_rise : '0);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_quiesce_all) begin
-      seq_r      <= 1'b0;
+    if (!i_rst_n || !i_resetting) begin
       seq_rose_r <= '0;
       seq_done_r <= '0;
     end else begin
-      seq_r      <= seq_r || i_reset_seq;
       seq_rose_r <= rose_now;
-      seq_done_r <= seq_done_r | (seq_r ? rose_now & i_erst_req & i_erst_done : '0);
+      seq_done_r <= seq_done_r | (rose_now & i_erst_req & i_erst_done);
     end
   end
 
@@ -151,7 +160,7 @@ module sqs_dmq_props
   assign one_take = i_eng_rst_valid && i_eng_rst_ready;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_reset_seq) begin
+    if (!i_rst_n || i_resetting) begin
       one_live_r <= 1'b0;
     end else if (one_take) begin
       one_live_r <= 1'b1;
@@ -164,6 +173,7 @@ module sqs_dmq_props
   `include "fv_check.svh"
 
   // each check as one expression
+  logic qsc_rerise_ok;
   logic erst_quiesced_ok;
   logic erst_idle_ok;
   logic erst_rerise_ok;
@@ -176,19 +186,21 @@ module sqs_dmq_props
   logic one_take_ok;
   logic one_done_ok;
 
+  assign qsc_rerise_ok = (qsc_rise & ack_q_r) == '0;
   assign erst_quiesced_ok = (i_erst_req & ~i_qsc_req) == '0;
   assign erst_idle_ok = (erst_rise & ~tap_clear) == '0;
   assign erst_rerise_ok = (erst_rise & done_q_r) == '0;
-  assign seq_quiesce_ok = !quiesce_q_r || i_qsc_req == '1;
-  assign seq_order_ok = !seq_r || (i_erst_req & ~(rose_now & earlier_done)) == '0;
-  assign seq_done_ok = !i_reset_seq_done || (seq_r && seq_done_r == '1);
+  assign seq_quiesce_ok = !quiesce_q_r || (~i_qsc_req & ~(ack_q_r & ~qsc_q_r)) == '0;
+  assign seq_order_ok = !i_resetting || (i_erst_req & ~(rose_now & earlier_done)) == '0;
+  assign seq_done_ok = !i_reset_seq_done || (i_resetting && seq_done_r == '1);
   assign seq_release_ok = !(quiesce_qq_r && !quiesce_q_r) || (i_qsc_req == '0 && i_erst_req == '0);
-  assign hold_no_reset_ok = !quiesce_q_r || seq_r || erst_rise == '0;
-  assign one_quiesce_ok = !one_take || !i_quiesce_all;
+  assign hold_no_reset_ok = !quiesce_q_r || resetting_q_r || erst_rise == '0;
+  assign one_quiesce_ok = !one_take || !(i_quiesce_all || i_resetting);
   assign one_take_ok = !one_take || !one_live_r || i_eng_rst_done;
   assign one_done_ok = !i_eng_rst_done || one_live_r;
 
   // engine handshakes
+  `SQS_FV_CHECK(1, p_qsc_rerise, qsc_rerise_ok)
   `SQS_FV_CHECK(1, p_erst_quiesced, erst_quiesced_ok)
   `SQS_FV_CHECK(1, p_erst_idle, erst_idle_ok)
   `SQS_FV_CHECK(1, p_erst_rerise, erst_rerise_ok)
@@ -208,6 +220,9 @@ module sqs_dmq_props
 `else
 
   // engine handshakes
+  p_qsc_rerise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      qsc_rise != '0 |-> (qsc_rise & ack_q_r) == '0);
   p_erst_quiesced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_erst_req & ~i_qsc_req) == '0);
   p_erst_idle :
@@ -219,23 +234,25 @@ module sqs_dmq_props
 
   // controller sequence
   p_seq_quiesce :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) quiesce_q_r |-> i_qsc_req == '1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      quiesce_q_r |-> (~i_qsc_req & ~(ack_q_r & ~qsc_q_r)) == '0);
   p_seq_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      seq_r |-> (i_erst_req & ~(rose_now & earlier_done)) == '0);
+      i_resetting |-> (i_erst_req & ~(rose_now & earlier_done)) == '0);
   p_seq_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_reset_seq_done |-> seq_r && seq_done_r == '1);
+      i_reset_seq_done |-> i_resetting && seq_done_r == '1);
   p_seq_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       quiesce_qq_r && !quiesce_q_r |-> i_qsc_req == '0 && i_erst_req == '0);
   p_hold_no_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      quiesce_q_r && !seq_r |-> erst_rise == '0);
+      quiesce_q_r && !resetting_q_r |-> erst_rise == '0);
 
   // single-engine reset
   p_one_quiesce :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) one_take |-> !i_quiesce_all);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      one_take |-> !(i_quiesce_all || i_resetting));
   p_one_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       one_take |-> !one_live_r || i_eng_rst_done);

@@ -10,6 +10,7 @@ bind sqs_tdn sqs_tdn_props u_props (
     .i_fwdone_ticket(o_fwdone_ticket),
     .i_fwdone_op    (o_fwdone_op),
     .i_fwdone_result(o_fwdone_result),
+    .i_fwdone_qid   (o_fwdone_qid),
     .i_walk_start   (o_walk_start),
     .i_walk_done    (i_walk_done),
     .i_flush        (i_flush),

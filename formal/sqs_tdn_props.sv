@@ -14,6 +14,7 @@ module sqs_tdn_props
     input logic       [TICKET_W-1:0] i_fwdone_ticket,
     input fw_op_e                    i_fwdone_op,
     input fw_result_e                i_fwdone_result,
+    input logic       [   QID_W-1:0] i_fwdone_qid,
 
     // walks
     input logic [NUM_WALK-1:0] i_walk_start,
@@ -52,7 +53,9 @@ module sqs_tdn_props
 
   assign cmd_take = i_cmd_valid && i_cmd_ready;
   assign done_take = i_fwdone_valid && i_fwdone_ready;
-  assign unsolicited = i_fwdone_op == OP_QUEUE_FAULT && i_fwdone_result != RES_INVALID;
+  // An unsolicited queue-fault entry names its queue. A QUEUE_FAULT pushed by
+  // firmware ends with QID 0, as INVALID or, in a controller reset, FLUSHED.
+  assign unsolicited = i_fwdone_op == OP_QUEUE_FAULT && i_fwdone_qid != '0;
 
 `ifdef FORMAL
   assign take_kept  = i_cmd_ticket == i_watch;
@@ -151,7 +154,7 @@ module sqs_tdn_props
   `SQS_FV_CHECK(1, p_done_once, done_once_ok)
   `SQS_FV_CHECK(2, p_flush_end, flush_end_ok)
   `SQS_FV_CHECK(3, p_done_room, done_room_ok)
-  `SQS_FV_CHECK(3, p_walk_one, walk_one_ok)
+  `SQS_FV_CHECK(4, p_walk_one, walk_one_ok)
 
 `else
 
