@@ -63,7 +63,7 @@ make lint      # Verilator -Wall and slang on every shipped build
 make test      # every test of dv/tests.list; SEED, NUM_TAGS, NUM_IOQ, NUM_DMA
 make elab      # no latch, loop, undriven or multiply driven net
 make synth     # ASAP7 synthesis at 1.875 ns
-make formal    # proofs of the in-flight table at 4 tags and 2 queues
+make formal    # proofs at 4 tags, 2 queues and 1 engine per direction
 make targets   # only the tests that measure the figures of dv/targets.list
 make mutants   # the deliberate one-line faults of dv/mutants/mutants.tsv
 ```
@@ -137,10 +137,16 @@ The other shipped sizes were measured on an earlier revision of the RTL and
 are in [syn/README.rst](syn/README.rst). Synthesis trades spare time for area,
 so a met clock shows a small slack.
 
-`make formal` proves, unbounded by k-induction at 4 tags, 2 queues and 2 data
-engines, that the in-flight table keeps its per-queue lists consistent, ends
-every command exactly once, never frees a tag with bursts in flight and walks
-each list without skipping or repeating a tag ([formal/README.rst](formal/README.rst)).
+`make formal` proves at 4 tags, 2 queues and 1 engine per direction that the
+in-flight table keeps its per-queue lists consistent, ends every command
+exactly once, never frees a tag with bursts in flight and walks each list
+without skipping or repeating a tag; that engines are reset strictly in stage
+order, never with a burst on their tap, also when a controller reset takes
+over a single-engine reset; that every firmware command gets exactly one done
+entry, at the latest 12 cycles into a controller reset, and no slot runs two
+walks; and that the firmware FIFOs lose, duplicate and reorder nothing. All
+but one check are unbounded ([formal/README.rst](formal/README.rst)). The same
+properties run as assertions in every top-level test.
 
 `make mutants` applies each of the 30 deliberate one-line faults of
 `dv/mutants/mutants.tsv` to a copy of the tree: 24 are caught by their tests,
