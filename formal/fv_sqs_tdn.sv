@@ -1,3 +1,5 @@
+`include "fv_check.svh"
+
 module fv_sqs_tdn
   import sqs_pkg::*;
 #(
@@ -194,5 +196,79 @@ module fv_sqs_tdn
   assume property (@(posedge i_clk) !i_rst_n || (i_walk_done & ~u_props.walk_busy_r) == '0);
   a_walk_found :
   assume property (@(posedge i_clk) !i_rst_n || (i_walk_found & ~i_walk_done) == '0);
+
+  // Lemmas for the induction. A pending command of the followed ticket is
+  // held by exactly one of the head, a slot or the output slice, with its op,
+  // and every entry owed to the done FIFO is held and has room there.
+  localparam int ENTRY_W = TICKET_W + 4 + 3 + QID_W;
+  localparam int OP_LSB = QID_W + 3;
+  localparam int TICKET_LSB = QID_W + 7;
+
+  function automatic logic entry_holds(logic [ENTRY_W-1:0] entry, logic [TICKET_W-1:0] ticket);
+    return entry[TICKET_LSB+:TICKET_W] == ticket
+        && !(entry[OP_LSB+:4] == OP_QUEUE_FAULT && entry[QID_W-1:0] != '0);
+  endfunction
+
+  logic   [     TICKET_W-1:0] watch_ticket;
+  fw_op_e                     watch_op;
+  logic   [NUM_SLOTS+2:0]     holds;
+  logic   [NUM_SLOTS+2:0]     op_ok;
+  logic   [NUM_SLOTS-1:0]     slot_busy;
+  logic   [NUM_SLOTS-1:0]     fault_slot_ok;
+  logic   [              3:0] owed;
+  logic                       head_busy;
+  logic                       holders_ok;
+  logic                       head_qid_ok;
+  logic                       slice_ok;
+  logic                       credit_ok;
+
+  assign watch_ticket = TICKET_W'(watch_r);
+  assign watch_op = u_props.op_r[0];
+  assign head_busy = u_tdn.u_head.state_r != '0;
+
+  always_comb begin
+    holds[0] = head_busy && u_tdn.u_head.ticket_r == watch_ticket;
+    op_ok[0] = u_tdn.u_head.op_r == watch_op;
+    holds[1] = u_tdn.u_done_slice.out_valid_r
+        && entry_holds(u_tdn.u_done_slice.out_data_r, watch_ticket);
+    op_ok[1] = u_tdn.u_done_slice.out_data_r[OP_LSB+:4] == watch_op;
+    holds[2] = u_tdn.u_done_slice.skid_valid_r
+        && entry_holds(u_tdn.u_done_slice.skid_data_r, watch_ticket);
+    op_ok[2] = u_tdn.u_done_slice.skid_data_r[OP_LSB+:4] == watch_op;
+  end
+
+  // a queue-fault slot carries ticket 0 and a queue other than the admin one
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
+    assign slot_busy[slot] = u_tdn.g_slot[slot].u_slot.state_r != '0;
+    assign holds[slot+3] = slot_busy[slot] && u_tdn.g_slot[slot].u_slot.ticket_r == watch_ticket
+        && u_tdn.g_slot[slot].u_slot.op_r != OP_QUEUE_FAULT;
+    assign op_ok[slot+3] = u_tdn.g_slot[slot].u_slot.op_r == watch_op;
+    assign fault_slot_ok[slot] = !slot_busy[slot]
+        || u_tdn.g_slot[slot].u_slot.op_r != OP_QUEUE_FAULT
+        || (u_tdn.g_slot[slot].u_slot.ticket_r == '0 && u_tdn.g_slot[slot].u_slot.sqid_r != '0);
+  end
+
+  always_comb begin
+    owed = 4'(head_busy) + 4'(u_tdn.u_done_slice.out_valid_r)
+        + 4'(u_tdn.u_done_slice.skid_valid_r);
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      owed += 4'(slot_busy[slot]);
+    end
+  end
+
+  assign holders_ok = (u_props.pend_r[0] == '0) ? holds == '0
+      : u_props.pend_r[0] == 4'd1 && holds != '0 && (holds & (holds - 1'b1)) == '0
+      && (holds & ~op_ok) == '0;
+  assign head_qid_ok = !head_busy || u_tdn.u_head.op_r != OP_QUEUE_FAULT
+      || u_tdn.u_head.qid_r == '0;
+  assign slice_ok = !u_tdn.u_done_slice.skid_valid_r || u_tdn.u_done_slice.out_valid_r;
+  assign credit_ok = u_tdn.promised_r == owed
+      && 32'(fill_r) + 32'(u_tdn.promised_r) <= DONE_DEPTH;
+
+  `SQS_FV_CHECK(1, l_holders, holders_ok)
+  `SQS_FV_CHECK(1, l_fault_slots, fault_slot_ok == '1)
+  `SQS_FV_CHECK(1, l_head_qid, head_qid_ok)
+  `SQS_FV_CHECK(1, l_slice, slice_ok)
+  `SQS_FV_CHECK(1, l_credit, credit_ok)
 
 endmodule

@@ -5,13 +5,14 @@ room
 walks
 
 [options]
-room: mode bmc
-room: depth 24
-~room: mode prove
+mode prove
+once: depth 12
+flush: depth 16
+room: depth 3
 
 [engines]
-room: smtbmc yices
-~room: abc pdr
+~walks: smtbmc yices
+walks: abc pdr
 
 [script]
 once: read_slang -D SYNTHESIS -D FORMAL -D SQS_FV_GROUP=1 -D SQS_NUM_TAGS=4 -D SQS_NUM_IOQ=1 -D SQS_NUM_DMA=1 --top fv_sqs_tdn sqs_pkg.sv sqs_rr_arb.sv sqs_reg_slice.sv sqs_tdn_qf.sv sqs_tdn_slot.sv sqs_tdn_head.sv sqs_tdn.sv sqs_tdn_props.sv fv_sqs_tdn.sv

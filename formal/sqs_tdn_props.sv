@@ -153,10 +153,7 @@ module sqs_tdn_props
 
   `SQS_FV_CHECK(1, p_done_once, done_once_ok)
   `SQS_FV_CHECK(2, p_flush_end, flush_end_ok)
-  // Only a bounded run proves this check, so the other groups never assume it.
-  if (`SQS_FV_GROUP == 0 || `SQS_FV_GROUP == 3) begin : p_done_room
-    check : assert property (@(posedge i_clk) !i_rst_n || done_room_ok);
-  end
+  `SQS_FV_CHECK(3, p_done_room, done_room_ok)
   `SQS_FV_CHECK(4, p_walk_one, walk_one_ok)
 
 `else

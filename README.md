@@ -144,9 +144,9 @@ without skipping or repeating a tag; that engines are reset strictly in stage
 order, never with a burst on their tap, also when a controller reset takes
 over a single-engine reset; that every firmware command gets exactly one done
 entry, at the latest 12 cycles into a controller reset, and no slot runs two
-walks; and that the firmware FIFOs lose, duplicate and reorder nothing. All
-but one check are unbounded ([formal/README.rst](formal/README.rst)). The same
-properties run as assertions in every top-level test.
+walks; and that the firmware FIFOs lose, duplicate and reorder nothing. Every
+proof is unbounded ([formal/README.rst](formal/README.rst)). The properties of
+the last three also run as assertions in every top-level test.
 
 `make mutants` applies each of the 30 deliberate one-line faults of
 `dv/mutants/mutants.tsv` to a copy of the tree: 24 are caught by their tests,
