@@ -49,17 +49,17 @@ module fv_sqs_tdn
   localparam int DONE_DEPTH = 8;
   localparam int FILL_W = $clog2(DONE_DEPTH + 1);
 
-  logic                cmd_ready;
-  logic                fwdone_valid;
-  logic                fwdone_ready_r;
-  logic [  FILL_W-1:0] fill_r;
-  logic [  FILL_W-1:0] fill_nxt;
-  logic [         3:0] fwdone_free;
-  logic [NUM_WALK-1:0] walk_start;
-  logic [TICKET_W-1:0] fwdone_ticket;
-  fw_op_e              fwdone_op;
-  fw_result_e          fwdone_result;
-  logic [   QID_W-1:0] fwdone_qid;
+  logic                      cmd_ready;
+  logic                      fwdone_valid;
+  logic                      fwdone_ready_r;
+  logic       [  FILL_W-1:0] fill_r;
+  logic       [  FILL_W-1:0] fill_nxt;
+  logic       [         3:0] fwdone_free;
+  logic       [NUM_WALK-1:0] walk_start;
+  logic       [TICKET_W-1:0] fwdone_ticket;
+  fw_op_e                    fwdone_op;
+  fw_result_e                fwdone_result;
+  logic       [   QID_W-1:0] fwdone_qid;
 
   sqs_tdn u_tdn (
       .i_clk               (i_clk),
@@ -128,8 +128,8 @@ module fv_sqs_tdn
   assume property (@(posedge i_clk) !init_r || !i_rst_n);
 
   // the command FIFO holds its head until it is taken
-  logic                                                       cmd_wait_r;
-  logic [4+1+2*QID_ARG_W+FV_CID_W+4-1:0]                      cmd_data_r;
+  logic                                  cmd_wait_r;
+  logic [4+1+2*QID_ARG_W+FV_CID_W+4-1:0] cmd_data_r;
 
   always_ff @(posedge i_clk) begin
     cmd_wait_r <= i_rst_n && i_cmd_valid && !cmd_ready;
@@ -209,18 +209,18 @@ module fv_sqs_tdn
         && !(entry[OP_LSB+:4] == OP_QUEUE_FAULT && entry[QID_W-1:0] != '0);
   endfunction
 
-  logic   [     TICKET_W-1:0] watch_ticket;
-  fw_op_e                     watch_op;
-  logic   [NUM_SLOTS+2:0]     holds;
-  logic   [NUM_SLOTS+2:0]     op_ok;
-  logic   [NUM_SLOTS-1:0]     slot_busy;
-  logic   [NUM_SLOTS-1:0]     fault_slot_ok;
-  logic   [              3:0] owed;
-  logic                       head_busy;
-  logic                       holders_ok;
-  logic                       head_qid_ok;
-  logic                       slice_ok;
-  logic                       credit_ok;
+  logic   [ TICKET_W-1:0] watch_ticket;
+  fw_op_e                 watch_op;
+  logic   [NUM_SLOTS+2:0] holds;
+  logic   [NUM_SLOTS+2:0] op_ok;
+  logic   [NUM_SLOTS-1:0] slot_busy;
+  logic   [NUM_SLOTS-1:0] fault_slot_ok;
+  logic   [          3:0] owed;
+  logic                   head_busy;
+  logic                   holders_ok;
+  logic                   head_qid_ok;
+  logic                   slice_ok;
+  logic                   credit_ok;
 
   assign watch_ticket = TICKET_W'(watch_r);
   assign watch_op = u_props.op_r[0];
@@ -229,11 +229,11 @@ module fv_sqs_tdn
   always_comb begin
     holds[0] = head_busy && u_tdn.u_head.ticket_r == watch_ticket;
     op_ok[0] = u_tdn.u_head.op_r == watch_op;
-    holds[1] = u_tdn.u_done_slice.out_valid_r
-        && entry_holds(u_tdn.u_done_slice.out_data_r, watch_ticket);
+    holds[1] = u_tdn.u_done_slice.out_valid_r &&
+        entry_holds(u_tdn.u_done_slice.out_data_r, watch_ticket);
     op_ok[1] = u_tdn.u_done_slice.out_data_r[OP_LSB+:4] == watch_op;
-    holds[2] = u_tdn.u_done_slice.skid_valid_r
-        && entry_holds(u_tdn.u_done_slice.skid_data_r, watch_ticket);
+    holds[2] = u_tdn.u_done_slice.skid_valid_r &&
+        entry_holds(u_tdn.u_done_slice.skid_data_r, watch_ticket);
     op_ok[2] = u_tdn.u_done_slice.skid_data_r[OP_LSB+:4] == watch_op;
   end
 
@@ -249,8 +249,7 @@ module fv_sqs_tdn
   end
 
   always_comb begin
-    owed = 4'(head_busy) + 4'(u_tdn.u_done_slice.out_valid_r)
-        + 4'(u_tdn.u_done_slice.skid_valid_r);
+    owed = 4'(head_busy) + 4'(u_tdn.u_done_slice.out_valid_r) + 4'(u_tdn.u_done_slice.skid_valid_r);
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       owed += 4'(slot_busy[slot]);
     end
@@ -262,8 +261,7 @@ module fv_sqs_tdn
   assign head_qid_ok = !head_busy || u_tdn.u_head.op_r != OP_QUEUE_FAULT
       || u_tdn.u_head.qid_r == '0;
   assign slice_ok = !u_tdn.u_done_slice.skid_valid_r || u_tdn.u_done_slice.out_valid_r;
-  assign credit_ok = u_tdn.promised_r == owed
-      && 32'(fill_r) + 32'(u_tdn.promised_r) <= DONE_DEPTH;
+  assign credit_ok = u_tdn.promised_r == owed && 32'(fill_r) + 32'(u_tdn.promised_r) <= DONE_DEPTH;
 
   `SQS_FV_CHECK(1, l_holders, holders_ok)
   `SQS_FV_CHECK(1, l_fault_slots, fault_slot_ok == '1)

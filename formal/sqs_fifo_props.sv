@@ -18,8 +18,8 @@ module sqs_fifo_props #(
   localparam logic [COUNT_WIDTH-1:0] FULL = COUNT_WIDTH'(DEPTH);
 
   // reference queue, oldest entry first
-  logic [DEPTH-1:0][      WIDTH-1:0] queue_r;
-  logic [DEPTH-1:0][      WIDTH-1:0] queue_nxt;
+  logic [      DEPTH-1:0][WIDTH-1:0] queue_r;
+  logic [      DEPTH-1:0][WIDTH-1:0] queue_nxt;
   logic [COUNT_WIDTH-1:0]            queue_count_r;
   logic [COUNT_WIDTH-1:0]            queue_count_nxt;
   logic                              push;
@@ -86,8 +86,7 @@ module sqs_fifo_props #(
 `else
 
   p_fifo_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push |-> queue_count_r != FULL || pop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> queue_count_r != FULL || pop);
   p_fifo_push_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       awake_r |-> i_push_ready == (queue_count_r != FULL));

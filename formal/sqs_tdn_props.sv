@@ -43,13 +43,13 @@ module sqs_tdn_props
   localparam int KEPT_W = (NUM_KEPT > 1) ? $clog2(NUM_KEPT) : 1;
 
   // commands taken and done entries written
-  logic               cmd_take;
-  logic               done_take;
-  logic               unsolicited;
-  logic               take_kept;
-  logic               done_kept;
-  logic  [KEPT_W-1:0] take_index;
-  logic  [KEPT_W-1:0] done_index;
+  logic              cmd_take;
+  logic              done_take;
+  logic              unsolicited;
+  logic              take_kept;
+  logic              done_kept;
+  logic [KEPT_W-1:0] take_index;
+  logic [KEPT_W-1:0] done_index;
 
   assign cmd_take = i_cmd_valid && i_cmd_ready;
   assign done_take = i_fwdone_valid && i_fwdone_ready;
@@ -95,7 +95,7 @@ module sqs_tdn_props
       if (cmd_take && take_kept) begin
         pend_r[take_index] <= pend_r[take_index] + 1'b1
             - PEND_W'(done_take && !unsolicited && done_kept && done_index == take_index);
-        age_r[take_index]  <= '0;
+        age_r[take_index] <= '0;
       end
     end
   end
@@ -149,7 +149,7 @@ module sqs_tdn_props
   assign done_once_ok = !(done_take && !unsolicited && done_kept) || done_known;
   assign flush_end_ok = !overdue;
   assign done_room_ok = !i_fwdone_valid || i_fwdone_ready;
-  assign walk_one_ok = (i_walk_start & walk_busy_r) == '0;
+  assign walk_one_ok  = (i_walk_start & walk_busy_r) == '0;
 
   `SQS_FV_CHECK(1, p_done_once, done_once_ok)
   `SQS_FV_CHECK(2, p_flush_end, flush_end_ok)
