@@ -627,8 +627,8 @@ CC.EN falling (a CC write with EN 0 while EN was 1), an NSSR write of
 2. Every quiesce request rises at once.
 3. Engine resets follow strictly in the order fetch, read engines, write
    engines, CQ post, MSI-X. A stage is reset once every engine in it has
-   drained and the previous stage has raised its reset done. The engines of one
-   stage are reset together.
+   drained and the previous stage has raised its reset done, or as described
+   under `Sequence timeouts`_. The engines of one stage are reset together.
 4. After the MSI-X reset is done, every quiesce and reset request falls and
    the table is cleared. The clear frees every tag, restarts the generations
    at 0 and empties the forwarded descriptor, done report and cancel outputs,
@@ -643,13 +643,6 @@ after it. For FLR, CC,
 AQA, ASQ and ACQ are cleared to 0 at step 5 and ``o_flr_ack`` rises. While the
 acknowledge is high the block stays disabled and takes no host register write.
 When ``i_flr_req`` falls, ``o_flr_ack`` falls and host writes are taken again.
-
-A quiesce that has not drained a stage within ``QSC_TIMEOUT`` cycles of the
-stage becoming eligible raises one QSC_TIMEOUT event for the stage, naming
-its lowest-numbered engine that has not drained. The event is always
-controller-fatal. The stuck stage is then reset without its quiesce
-acknowledge, but only once its tap shows no outstanding and no open burst,
-so that no AXI transaction is cut. CSTS.RDY stays set until then.
 
 A single-engine reset (RESET_ENGINE) never breaks this order. The sequence
 starts in the cycle the CC or NSSR write is taken, or for FLR in the cycle the
@@ -674,6 +667,48 @@ An abrupt shutdown or a controller-fatal event raises every quiesce request
 but resets no engine. A single-engine reset running then stays in its phase,
 with its requests held, until a controller reset takes over from it as above.
 A normal shutdown leaves a single-engine reset to run to its end.
+
+Sequence timeouts
+~~~~~~~~~~~~~~~~~
+
+Each stage of step 3 waits twice, and each wait is bounded by its own count of
+``QSC_TIMEOUT`` cycles, started when the wait starts.
+
+====== ======================================= ================================
+wait   starts                                  ends when
+====== ======================================= ================================
+drain  the sequence starts (fetch stage), or   every engine of the stage has
+       the reset wait of the previous stage    drained and has ``i_erst_done``
+       ends                                    low
+reset  the reset requests of the stage rise    every engine whose reset request
+                                               rose has raised ``i_erst_done``
+====== ======================================= ================================
+
+An engine that still holds ``i_qsc_ack`` high from an earlier quiesce gets no
+quiesce request, so it cannot drain. One that still holds ``i_erst_done`` high
+from an earlier reset holds the drain wait as well.
+
+A wait that has not ended within ``QSC_TIMEOUT`` cycles raises one QSC_TIMEOUT
+event, naming the lowest-numbered engine of the stage that the wait still
+waits on. The event is always controller-fatal. The sequence then goes on as
+if the stage had reported:
+
+* After a drain timeout the stage is reset once the taps of all its engines
+  show no outstanding and no open burst, so that no AXI transaction is cut.
+  The reset request rises for every engine of the stage whose quiesce request
+  is high and whose ``i_erst_done`` is low, with or without its quiesce
+  acknowledge. Every other engine of the stage gets no reset request in this
+  sequence and is not waited for. One that held ``i_qsc_ack`` high gets its
+  quiesce request once it lowers the acknowledge, as in any quiesce.
+* After a reset timeout the stage counts as reset and the next stage becomes
+  eligible. The reset requests of the stage stay high, so an engine whose
+  done is missing is held in reset.
+
+The requests of an engine passed over in this way fall at step 4 with all the
+others. The stages keep their order, because a stage is reset only after the
+reset wait of the previous stage has ended. Step 4 follows only once the
+event has reached the controller, so CSTS.CFS is set before it clears at step
+5. CSTS.RDY stays set until step 5.
 
 Shutdown
 ~~~~~~~~
@@ -702,8 +737,8 @@ of the tap handshake that carried the error (or of the cycle the event's
 source flagged it), starts silent mode and raises every quiesce request. The
 state becomes FATAL, CSTS.RDY stays set and only a controller reset leaves it.
 A controller-fatal event raised while a reset sequence runs (a quiesce
-timeout, for example) is logged and sets IRQ_STATUS.FATAL, but the sequence
-goes on and clears CSTS.CFS at its end. A fatal event in DISABLED or
+timeout, for example) is logged and sets IRQ_STATUS.FATAL and CSTS.CFS, but
+the sequence goes on and clears CSTS.CFS at its end. A fatal event in DISABLED or
 SHN_DONE also moves the state to FATAL.
 
 Events and the log
@@ -730,7 +765,7 @@ class name          raised when                             attributed to
                     the engine's tap
 7     PROTO_BIND    descriptor for a tag bound to another   tag, generation
                     engine
-8     QSC_TIMEOUT   quiesce timeout                         engine
+8     QSC_TIMEOUT   quiesce or engine reset timeout         engine
 9     LOST_ACTION   an action found its pending register    none
                     full
 10    DONE_ERR      done report taken with ``err = 1``      tag, generation
