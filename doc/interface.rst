@@ -1017,7 +1017,9 @@ sqs_rst to sqs_dmq           ``quiesce_all`` and ``resetting`` levels,
 sqs_tdn to sqs_dmq           engine reset stream (data engine index),
                              answered by ``eng_rst_done``
 sqs_evt to sqs_rst           ``fatal`` level, cleared by ``q_clear``
-sqs_evt to sqs_tdn           ``qfault_pend`` per QID, ``qfault_take`` pulse
+sqs_evt to sqs_tdn           ``qfault_pend`` per QID, ``qfault_take`` pulse,
+                             after which the bit of that QID is low in the
+                             next cycle
 sqs_csr to sqs_tdn           command stream and done stream, ``fwdone_free``
 sqs_csr to others            cause-to-status table, severities, timeouts
 ============================ ================================================

@@ -615,6 +615,12 @@ module sqs_evt
   assign o_evt_count   = evt_count_r;
 
 `ifndef SYNTHESIS
+  logic [QID_W-1:0] qfault_take_qid_q;
+
+  always_ff @(posedge i_clk) begin
+    qfault_take_qid_q <= i_qfault_qid;
+  end
+
   a_fatal_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fatal && !i_ctrl_clear |=> o_fatal);
   a_fatal_in_two :
@@ -626,6 +632,9 @@ module sqs_evt
       i_qfault_take |-> int'(i_qfault_qid) < NUM_Q && o_qfault_pend[i_qfault_qid]);
   a_lost_is_fatal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_action |-> ##2 o_fatal);
+  a_qfault_take_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_qfault_take && int'(i_qfault_qid) < NUM_Q |=> !qfault_pend_r[qfault_take_qid_q]);
   a_tap_r_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(r_end));
   a_tap_b_known :

@@ -16,10 +16,6 @@ module sqs_tdn_qf
     input  logic             i_take
 );
 
-  // The fault unit clears a pending bit a cycle or two after the take, and the
-  // input register adds one more, so no new grant is made for this long.
-  localparam logic [2:0] HOLD_CYCLES = 3'd4;
-
   logic [   NUM_Q-1:0] pend_r;
   logic [QID_SPAN-1:0] pend_all;
   logic [   NUM_Q-1:0] mask_r;
@@ -33,7 +29,8 @@ module sqs_tdn_qf
   logic [   QID_W-1:0] pick_qid_r;
   logic                ready_r;
   logic                pend_now_r;
-  logic [         2:0] hold_r;
+  logic [   NUM_Q-1:0] taken_r;
+  logic                clearing;
 
   function automatic logic [NUM_Q-1:0] lowest(logic [NUM_Q-1:0] bits);
     logic [NUM_Q-1:0] below;
@@ -61,11 +58,14 @@ module sqs_tdn_qf
     end
   end
 
+  // A taken queue keeps its pending bit here until the fault unit's clear has
+  // come through the input register, so no grant is made while it shows.
+  assign clearing = (pend_r & taken_r) != '0;
+
   // grant, round robin from the queue after the last one picked
   assign masked = pend_r & mask_r;
   assign candidates = (masked != '0) ? masked : pend_r;
-  assign grant_load = !grant_valid_r && !pick_valid_r && (hold_r == '0) && !i_flush
-      && (pend_r != '0);
+  assign grant_load = !grant_valid_r && !pick_valid_r && !clearing && !i_flush && (pend_r != '0);
 
   always_comb begin
     grant_qid = '0;
@@ -85,7 +85,7 @@ module sqs_tdn_qf
       pick_valid_r  <= 1'b0;
       ready_r       <= 1'b0;
       mask_r        <= '0;
-      hold_r        <= '0;
+      taken_r       <= '0;
     end else begin
       grant_valid_r <= grant_load;
       if (grant_valid_r) begin
@@ -96,9 +96,9 @@ module sqs_tdn_qf
       end
       ready_r <= pick_valid_r && !i_done;
       if (i_take) begin
-        hold_r <= HOLD_CYCLES;
-      end else if (hold_r != '0) begin
-        hold_r <= hold_r - 1'b1;
+        taken_r <= grant_r;
+      end else if (!clearing) begin
+        taken_r <= '0;
       end
       if (i_flush) begin
         grant_valid_r <= 1'b0;
@@ -132,6 +132,9 @@ module sqs_tdn_qf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done |-> o_valid);
   a_take_with_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> i_done);
+  a_take_picked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_take |-> grant_r == (NUM_Q'(1) << o_qid));
 `endif
 
 endmodule
