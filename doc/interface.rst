@@ -981,9 +981,11 @@ unit boundary                signals
 ============================ ================================================
 sqs_qctx to all              ``sq_state``, ``sq_epoch``, ``sq_cqid``,
                              ``sq_fenced``, ``cq_state`` (flops), ``cq_busy``
-                             (completion count above 0), ``cq_any_busy`` and
-                             ``ctx_busy`` (a queue command or controller
-                             pulse taken in this cycle, not yet in the flops)
+                             (high from the cycle a completion to the CQ is
+                             taken on ``o_cqe`` until its count is 0 again),
+                             ``cq_any_busy`` and ``ctx_busy`` (a queue
+                             command or controller pulse taken in this cycle,
+                             not yet in the flops)
 sqs_tdn to sqs_qctx          pulses ``cre_sq``, ``cre_cq``, ``del_sq_start``,
                              ``del_sq_end``, ``del_cq`` with QIDs, only when
                              ``qctl_space`` is high and the state allows them

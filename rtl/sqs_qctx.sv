@@ -121,6 +121,7 @@ module sqs_qctx
   logic    [       NUM_Q-1:0][CPL_COUNT_W-1:0] cpl_count_nxt;
   logic    [       NUM_Q-1:0]                  cq_busy_r;
   logic    [       NUM_Q-1:0]                  cq_busy_nxt;
+  logic    [       NUM_Q-1:0]                  cq_posting;
   logic                                        cq_any_busy_r;
 
   // context updates
@@ -283,10 +284,9 @@ module sqs_qctx
   assign qctl_head = qctl_mem_r[qctl_rd_ptr_r];
 
   // completion counts per cq
-  // Transfers are registered before they reach the counts, so the busy
-  // flags trail the ports by two cycles. A write response can still arrive
-  // for a completion posted before a controller reset or a block reset
-  // cleared the count, so a decrement stops at zero.
+  // Transfers are registered before they reach the counts. A write response
+  // can still arrive for a completion posted before a controller reset or a
+  // block reset cleared the count, so a decrement stops at zero.
   assign cqe_take  = i_cqe_valid && i_cqe_ready;
   assign cqp_take  = i_cqp_bvalid && i_cqp_bready;
 
@@ -339,6 +339,15 @@ module sqs_qctx
     end
   end
 
+  // The busy flag covers a completion from the cycle it is taken, while it is
+  // still on its way to the count, so that a delete never lags the port.
+  always_comb begin
+    for (int q = 0; q < NUM_Q; q++) begin
+      cq_posting[q] = (cqe_take && i_cqe_cqid == QID_W'(q))
+          || (cqe_take_r && cqe_cqid_r == QID_W'(q));
+    end
+  end
+
   // outputs
   assign o_qctl_valid = qctl_valid_r;
   assign {o_qctl_op, o_qctl_qid, o_qctl_epoch} = qctl_head;
@@ -350,7 +359,7 @@ module sqs_qctx
   assign o_sq_cqid = sq_cqid_r;
   assign o_sq_fenced = sq_fenced_r;
   assign o_cq_state = cq_state_r;
-  assign o_cq_busy = cq_busy_r;
+  assign o_cq_busy = cq_busy_r | cq_posting;
   assign o_cq_any_busy = cq_any_busy_r;
 
 `ifndef SYNTHESIS
@@ -534,6 +543,10 @@ module sqs_qctx
 
   a_busy_matches_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cq_busy_r == cq_busy_from_count);
+  a_del_cq_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_del_cq_valid && qid_ok(
+      i_del_cq_cqid
+  ) |-> !o_cq_busy[i_del_cq_cqid]);
 `endif
 
 endmodule
