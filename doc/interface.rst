@@ -1018,7 +1018,7 @@ sqs_rst to sqs_dmq           ``quiesce_all`` and ``resetting`` levels,
                              ``reset_seq_done``; ``all_drained``
 sqs_tdn to sqs_dmq           engine reset stream (data engine index),
                              answered by ``eng_rst_done``
-sqs_evt to sqs_rst           ``fatal`` level, cleared by ``q_clear``
+sqs_evt to sqs_rst, sqs_dmq  ``fatal`` level, cleared by ``q_clear``
 sqs_evt to sqs_tdn           ``qfault_pend`` per QID, ``qfault_take`` pulse,
                              after which the bit of that QID is low in the
                              next cycle

@@ -34,6 +34,7 @@ module sqs_dmq
     input  logic i_quiesce_all,
     input  logic i_resetting,
     input  logic i_reset_seq,
+    input  logic i_fatal,
     output logic o_reset_seq_done,
     output logic o_all_drained,
 
@@ -126,13 +127,15 @@ module sqs_dmq
   logic       [  NUM_ENG-1:0]            seq_erst_r;
   logic       [  NUM_ENG-1:0]            seq_erst_nxt;
   logic       [  NUM_ENG-1:0]            stage_engines;
-  logic                                  stage_quiesced;
-  logic                                  stage_drained;
+  logic       [  NUM_ENG-1:0]            stage_waiting;
+  logic       [  NUM_ENG-1:0]            stage_resettable;
+  logic       [  NUM_ENG-1:0]            stage_pending;
   logic                                  stage_idle;
-  logic                                  stage_done_clear;
-  logic                                  stage_reset_done;
   logic                                  stage_reset_go;
+  logic                                  stage_reported;
   logic                                  seq_done_nxt;
+  logic                                  fatal_wait_r;
+  logic                                  fatal_wait_nxt;
 
   one_state_e                            one_state_r;
   one_state_e                            one_state_nxt;
@@ -252,16 +255,18 @@ module sqs_dmq
 
   // controller reset sequence
   assign stage_engines = stage_mask(stage_r);
-  assign stage_quiesced = (stage_engines & ~qsc_req_r) == '0;
-  assign stage_drained = (stage_engines & ~drained) == '0;
   assign stage_idle = (stage_engines & ~tap_idle) == '0;
-  assign stage_done_clear = (stage_engines & i_erst_done) == '0;
-  assign stage_reset_done = (stage_engines & ~i_erst_done) == '0;
 
   // An engine left in reset by an abandoned single reset still holds its done,
-  // so the stage waits for every done to fall before it raises its requests.
-  assign stage_reset_go = stage_quiesced && stage_done_clear
-      && (stage_drained || (timed_out_r && stage_idle));
+  // so the drain wait also waits for every done to fall. After a timeout the
+  // engines that cannot take a reset request are passed over.
+  assign stage_waiting = stage_engines & ~(drained & ~i_erst_done);
+  assign stage_resettable = stage_engines & qsc_req_r & ~i_erst_done;
+  assign stage_reset_go = (stage_waiting == '0) || (timed_out_r && stage_idle);
+
+  // reset wait, only on the engines whose request rose
+  assign stage_pending = stage_engines & seq_erst_r & ~i_erst_done;
+  assign stage_reported = (stage_pending == '0) || timed_out_r;
 
   always_comb begin
     seq_state_nxt = seq_state_r;
@@ -278,31 +283,41 @@ module sqs_dmq
         if (i_reset_seq) begin
           seq_state_nxt = SEQ_DRAIN;
           stage_nxt = '0;
+          timer_load = 1'b1;
+          timed_out_nxt = 1'b0;
         end
       end
 
       SEQ_DRAIN: begin
         if (stage_reset_go) begin
           seq_state_nxt = SEQ_RESET;
-          seq_erst_nxt  = seq_erst_r | stage_engines;
-        end else if (expired && !timed_out_r && !stage_drained) begin
+          seq_erst_nxt = seq_erst_r | stage_resettable;
+          timer_load = 1'b1;
+          timed_out_nxt = 1'b0;
+        end else if (expired && !timed_out_r) begin
           timed_out_nxt   = 1'b1;
           timeout_evt_nxt = 1'b1;
-          timeout_eng_nxt = lowest_index(stage_engines & ~drained);
+          timeout_eng_nxt = lowest_index(stage_waiting);
         end
       end
 
+      // The last stage ends the sequence only once a timeout event has made
+      // the controller fatal, so that CSTS.CFS is set before the end clears it.
       SEQ_RESET: begin
-        if (stage_reset_done) begin
-          if (stage_r == STAGE_LAST) begin
-            seq_state_nxt = SEQ_HOLD;
-            seq_done_nxt  = 1'b1;
-          end else begin
+        if (stage_reported) begin
+          if (stage_r != STAGE_LAST) begin
             seq_state_nxt = SEQ_DRAIN;
             stage_nxt = stage_r + 1'b1;
             timer_load = 1'b1;
             timed_out_nxt = 1'b0;
+          end else if (!fatal_wait_r) begin
+            seq_state_nxt = SEQ_HOLD;
+            seq_done_nxt  = 1'b1;
           end
+        end else if (expired) begin
+          timed_out_nxt   = 1'b1;
+          timeout_evt_nxt = 1'b1;
+          timeout_eng_nxt = lowest_index(stage_pending);
         end
       end
 
@@ -393,6 +408,10 @@ module sqs_dmq
     end
   end
 
+  // timeout event not yet seen as a fatal level
+  assign fatal_wait_nxt = (fatal_wait_r || (timeout_evt_nxt && i_resetting)) && !i_fatal
+      && i_quiesce_all;
+
   // a request rises again only once its acknowledge has fallen
   assign qsc_want = {NUM_ENG{i_quiesce_all}} | one_qsc;
   assign qsc_req_nxt = qsc_want & (qsc_req_r | ~i_qsc_ack);
@@ -415,6 +434,7 @@ module sqs_dmq
       eng_rst_done_r   <= 1'b0;
       timeout_evt_r    <= 1'b0;
       timeout_eng_r    <= '0;
+      fatal_wait_r     <= 1'b0;
     end else begin
       quiesce_all_r    <= i_quiesce_all;
       timer_r          <= timer_nxt;
@@ -432,6 +452,7 @@ module sqs_dmq
       eng_rst_done_r   <= one_done_nxt;
       timeout_evt_r    <= timeout_evt_nxt;
       timeout_eng_r    <= timeout_eng_nxt;
+      fatal_wait_r     <= fatal_wait_nxt;
     end
   end
 
@@ -517,8 +538,13 @@ module sqs_dmq
   logic [NUM_ENG-1:0] prev_stage_engines;
   logic [NUM_ENG-1:0] erst_rise;
   logic [NUM_ENG-1:0] seq_done_seen_q;
+  logic [NUM_ENG-1:0] seq_passed_q;
   logic [NUM_ENG-1:0] out_of_order;
   logic               one_engine;
+  logic               seq_moving;
+  logic               seq_waiting;
+  logic [TIMEOUT_W:0] seq_wait_q;
+  logic [TIMEOUT_W:0] seq_limit_q;
 
   function automatic logic [NUM_ENG-1:0] earlier_engines(logic [ENG_W-1:0] engine);
     logic [NUM_ENG-1:0] earlier;
@@ -540,12 +566,20 @@ module sqs_dmq
     tap_idle_q  <= tap_idle;
   end
 
-  // engines that reported reset done to this controller reset
+  // engines that reported reset done to this controller reset, and engines
+  // that a timeout passed over
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_resetting) begin
       seq_done_seen_q <= '0;
+      seq_passed_q    <= '0;
     end else begin
       seq_done_seen_q <= seq_done_seen_q | (o_erst_req & i_erst_done);
+      if (seq_state_r == SEQ_DRAIN && stage_reset_go) begin
+        seq_passed_q <= seq_passed_q | (stage_engines & ~stage_resettable);
+      end
+      if (seq_state_r == SEQ_RESET && timed_out_r) begin
+        seq_passed_q <= seq_passed_q | stage_pending;
+      end
     end
   end
 
@@ -553,7 +587,26 @@ module sqs_dmq
 
   always_comb begin
     for (int e = 0; e < NUM_ENG; e++) begin
-      out_of_order[e] = erst_rise[e] && ((earlier_engines(ENG_W'(e)) & ~seq_done_seen_q) != '0);
+      out_of_order[e] = erst_rise[e] &&
+          ((earlier_engines(ENG_W'(e)) & ~seq_done_seen_q & ~seq_passed_q) != '0);
+    end
+  end
+
+  // Cycles that one wait of the sequence has lasted, not counting cycles with a
+  // burst on a draining stage or a fatal level still on its way. No wait may
+  // outlast the timeout loaded when it started.
+  assign seq_moving = seq_state_nxt != seq_state_r || stage_nxt != stage_r;
+  assign seq_waiting = (seq_state_r == SEQ_DRAIN && stage_idle)
+      || (seq_state_r == SEQ_RESET && !fatal_wait_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || seq_moving || !seq_waiting) begin
+      seq_wait_q <= '0;
+    end else begin
+      seq_wait_q <= seq_wait_q + 1;
+    end
+    if (!i_rst_n || seq_moving) begin
+      seq_limit_q <= {1'b0, i_qsc_timeout};
     end
   end
 
@@ -576,7 +629,14 @@ module sqs_dmq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_resetting |-> out_of_order == '0);
   a_stage_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      seq_state_r == SEQ_RESET && stage_r != '0 |-> (prev_stage_engines & ~i_erst_done) == '0);
+      seq_state_r == SEQ_RESET && stage_r != '0
+      |-> (prev_stage_engines & ~i_erst_done & ~seq_passed_q) == '0);
+  a_seq_wait_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seq_waiting |-> seq_wait_q <= seq_limit_q + 1'b1);
+  a_seq_one_timeout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      timeout_evt_nxt && i_resetting |-> !timed_out_r);
   a_qsc_rise_after_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_qsc_req & ~qsc_req_q & qsc_ack_q) == '0);

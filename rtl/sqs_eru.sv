@@ -568,6 +568,7 @@ module sqs_eru
       .i_quiesce_all          (quiesce_all),
       .i_resetting            (resetting),
       .i_reset_seq            (reset_seq),
+      .i_fatal                (fatal),
       .o_reset_seq_done       (reset_seq_done),
       .o_all_drained          (all_drained),
       .i_eng_rst_valid        (eng_rst_valid),

@@ -632,6 +632,8 @@ module sqs_evt
       i_qfault_take |-> int'(i_qfault_qid) < NUM_Q && o_qfault_pend[i_qfault_qid]);
   a_lost_is_fatal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_action |-> ##2 o_fatal);
+  a_qsc_timeout_is_fatal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt_qsc_timeout_valid |-> ##2 o_fatal);
   a_qfault_take_clears :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_qfault_take && int'(i_qfault_qid) < NUM_Q |=> !qfault_pend_r[qfault_take_qid_q]);

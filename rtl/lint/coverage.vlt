@@ -5,8 +5,8 @@
 
 // the two-bit sequence and single-reset states use all four codes, so the
 // default arms of their cases are never taken
-coverage_off -file "*/sqs_dmq.sv" -lines 311
-coverage_off -file "*/sqs_dmq.sv" -lines 361
+coverage_off -file "*/sqs_dmq.sv" -lines 326
+coverage_off -file "*/sqs_dmq.sv" -lines 376
 
 // the lane kind register is loaded only with the five named kinds
 coverage_off -file "*/sqs_tag.sv" -lines 794-795

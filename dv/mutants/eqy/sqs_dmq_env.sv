@@ -34,6 +34,7 @@ module sqs_dmq_env
     input  logic i_quiesce_all_nxt,
     input  logic i_resetting_nxt,
     input  logic i_reset_seq,
+    input  logic i_fatal,
     output logic o_reset_seq_done,
     output logic o_all_drained,
 
@@ -104,6 +105,7 @@ module sqs_dmq_env
       .i_quiesce_all          (env_quiesce_all_r),
       .i_resetting            (env_resetting_r),
       .i_reset_seq            (i_reset_seq),
+      .i_fatal                (i_fatal),
       .o_reset_seq_done       (o_reset_seq_done),
       .o_all_drained          (o_all_drained),
       .i_eng_rst_valid        (env_eng_rst_valid_r),
