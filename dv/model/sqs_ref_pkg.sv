@@ -764,6 +764,13 @@ package sqs_ref_pkg;
     longint seq_end_cycle;
     bit seq_end_pending;
     bit stage_done[5];
+    // start of each stage's drain wait (index 5: the end of the MSI-X stage), the
+    // first reset request of each stage and the last burst seen on its taps
+    longint stage_open[6];
+    longint stage_reset_at[5];
+    longint stage_busy_at[5];
+    longint qsc_timeout_max;
+    bit seq_stall_seen;
     bit flr_hold;
     longint flr_drop_cycle;
     bit nssro_clear_pending;
@@ -1501,7 +1508,10 @@ package sqs_ref_pkg;
           12'h034: irq_enable = wdata & 32'hf;
           12'h060: severity = (wdata & 32'hfff0_ffff) | 32'h000f_0000;
           12'h080: shn_timeout = wdata;
-          12'h084: qsc_timeout = wdata;
+          12'h084: begin
+            qsc_timeout = wdata;
+            if (wdata > qsc_timeout_max) qsc_timeout_max = wdata;
+          end
           12'h088: eng_wdg = wdata;
           12'h08c: q_wdg = wdata;
           default: if (a >= 12'h040 && a <= 12'h05c) cause_status[(a-12'h040)>>2] = wdata[15:0];
@@ -2094,6 +2104,12 @@ package sqs_ref_pkg;
       seq_released = 0;
       seq_end_pending = 0;
       foreach (stage_done[i]) stage_done[i] = 0;
+      foreach (stage_open[i]) stage_open[i] = -1;
+      foreach (stage_reset_at[i]) stage_reset_at[i] = -1;
+      foreach (stage_busy_at[i]) stage_busy_at[i] = -1;
+      stage_open[0] = now;
+      qsc_timeout_max = qsc_timeout;
+      seq_stall_seen = 0;
       en_pending = 0;
       start_silent(why);
       flush_fw();
@@ -2262,18 +2278,13 @@ package sqs_ref_pkg;
             error($sformatf("quiesce request to engine %0d with no reason", e));
         end
         if (lv.erst_req[e] && !p.erst_req[e]) check_erst(e, lv, p);
-        if (lv.erst_done[e] && !p.erst_done[e] && seq_on) begin
-          int st = stage_of(e);
-          bit all = 1;
-          for (int f = 0; f < NUM_ENG; f++) if (stage_of(f) == st && !lv.erst_done[f]) all = 0;
-          if (all) stage_done[st] = 1;
-        end
       end
+      if (seq_on) track_stages(lv);
       for (int d = 0; d < NUM_DE; d++)
       if (lv.desc_taken[d] && lv.qsc_req[d+1] && p.qsc_req[d+1] && !seq_on && !shn_silent &&
           !fatal_seen && !fatal_maybe)
         error($sformatf("descriptor taken on port %0d while its engine is held for a reset", d));
-      if (seq_on && stage_done[4] && lv.qsc_req == 0 && lv.erst_req == 0 && !seq_end_pending) begin
+      if (seq_on && stage_ok(4) && lv.qsc_req == 0 && lv.erst_req == 0 && !seq_end_pending) begin
         seq_end_pending = 1;
         seq_end_cycle = now;
       end
@@ -2312,9 +2323,73 @@ package sqs_ref_pkg;
       return 0;
     endfunction
 
+    // waits of the reset sequence: a drain wait from the stage becoming eligible, a
+    // reset wait from its first reset request, each bounded by QSC_TIMEOUT
+    function bit drain_overdue(int s);
+      return stage_open[s] >= 0 && now - stage_open[s] + 4 >= longint'(qsc_timeout);
+    endfunction
+
+    function bit reset_overdue(int s);
+      return stage_reset_at[s] >= 0 && now - stage_reset_at[s] + 4 >= longint'(qsc_timeout);
+    endfunction
+
+    function bit stage_ok(int s);
+      return stage_done[s] || reset_overdue(s);
+    endfunction
+
+    // A stage has reported once every engine with a reset request has raised its
+    // done. After a drain timeout an engine that cannot take a request (quiesce
+    // request low or done high) is passed over, and a stage with no request at
+    // all counts once its taps are idle.
+    function void track_stages(sqs_ref_levels_t lv);
+      for (int s = 0; s < 5; s++) begin
+        bit any = 0;
+        bit all = 1;
+        if (stage_open[s] < 0) break;
+        for (int e = 0; e < NUM_ENG; e++) begin
+          if (stage_of(e) != s) continue;
+          if (outstanding[e] != 0 || write_open[e]) stage_busy_at[s] = now;
+          if (lv.erst_req[e]) begin
+            any = 1;
+            if (stage_reset_at[s] < 0) stage_reset_at[s] = now;
+            if (!lv.erst_done[e]) all = 0;
+          end else if (!drain_overdue(s) || lv.qsc_req[e] && !lv.erst_done[e]) begin
+            all = 0;
+          end
+        end
+        if (all && (any || stage_busy_at[s] < now)) stage_done[s] = 1;
+        if (stage_ok(s) && stage_open[s+1] < 0) stage_open[s+1] = now;
+      end
+      check_stall(lv);
+    endfunction
+
+    // A wait past QSC_TIMEOUT with idle taps must have ended by a timeout, so a
+    // sequence that stands still for longer has hung.
+    function void check_stall(sqs_ref_levels_t lv);
+      int s = 0;
+      longint since;
+      longint limit;
+      if (seq_end_pending || seq_stall_seen) return;
+      while (s < 5 && stage_ok(s)) s++;
+      if (s == 5) begin
+        since = stage_open[5];
+        limit = 64;
+      end else begin
+        since = (stage_reset_at[s] >= 0) ? stage_reset_at[s] : stage_open[s];
+        if (stage_busy_at[s] + 1 > since) since = stage_busy_at[s] + 1;
+        limit = longint'(qsc_timeout_max) + 64;
+      end
+      if (since >= 0 && now - since > limit) begin
+        seq_stall_seen = 1;
+        error($sformatf("reset sequence stalled %s stage %0d for %0d cycles (QSC_TIMEOUT %0d)",
+                        (s == 5) ? "after" : "in", (s == 5) ? 4 : s, now - since, qsc_timeout_max));
+      end
+    endfunction
+
     function void check_erst(int e, sqs_ref_levels_t lv, sqs_ref_levels_t p);
       int st = stage_of(e);
-      bit overdue = qsc_rise[e] >= 0 && now - qsc_rise[e] + 4 >= longint'(qsc_timeout);
+      bit overdue = qsc_rise[e] >= 0 && now - qsc_rise[e] + 4 >= longint'(qsc_timeout)
+          || seq_on && drain_overdue(st);
       if (!lv.qsc_req[e]) error($sformatf("engine %0d reset without a quiesce request", e));
       if (outstanding[e] != 0 || write_open[e])
         error($sformatf("engine %0d reset with %0d bursts outstanding%s", e, outstanding[e],
@@ -2328,7 +2403,7 @@ package sqs_ref_pkg;
       if (engine_reset_asked(e) && now - seq_cycle <= seq_slack) return;
 
       for (int s = 0; s < st; s++)
-      if (!stage_done[s]) error($sformatf("engine %0d reset before stage %0d finished its reset", e, s));
+      if (!stage_ok(s)) error($sformatf("engine %0d reset before stage %0d finished its reset", e, s));
       for (int f = 0; f < NUM_ENG; f++)
       if (stage_of(f) == st && !lv.erst_req[f] && !overdue)
         error($sformatf("engines %0d and %0d of one stage not reset together", e, f));
