@@ -18,6 +18,10 @@ virtual class sqs_engine_base;
   int quiesces;
   int resets;
   bit hold_ack;
+  // stuck levels of a faulty engine
+  bit hold_ack_high;
+  bit hold_done_low;
+  bit hold_done_high;
 
   function new(virtual sqs_eru_if vif, sqs_tb_cfg cfg, sqs_axi_master port, int eng, string name,
                longint unsigned seed);
@@ -71,7 +75,7 @@ virtual class sqs_engine_base;
 
   function void drive_handshake();
     if (!qsc_req) begin
-      qsc_ack = 0;
+      qsc_ack = qsc_ack && hold_ack_high;
     end else if (!qsc_ack && !hold_ack && drained()) begin
       if (ack_wait > 0) begin
         ack_wait--;
@@ -80,8 +84,8 @@ virtual class sqs_engine_base;
       end
     end
     if (!erst_req) begin
-      erst_done = 0;
-    end else if (!erst_done) begin
+      erst_done = erst_done && hold_done_high;
+    end else if (!erst_done && !hold_done_low) begin
       if (rst_wait > 0) begin
         rst_wait--;
       end else begin
