@@ -1,6 +1,4 @@
-// a faulty engine holds one level of its quiesce or reset handshake across a controller
-// reset. the wait on it times out, QSC_TIMEOUT names it, and the sequence goes on to
-// CSTS.RDY falling.
+// an engine stuck in one level of its quiesce or reset handshake across a controller reset
 class sqs_test_settle extends sqs_test_event_base;
   localparam int TIMEOUT = 400;
   localparam int LIMIT = 20000;
