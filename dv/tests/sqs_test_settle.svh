@@ -39,18 +39,19 @@ class sqs_test_settle extends sqs_test_event_base;
     return (e == ENG_CQP) ? 3 : 4;
   endfunction
 
+  // done_low: reset done never rises; held: both acknowledges stay high once
+  // their requests fall
   function void set_fault(bit on);
     sqs_engine_base model = model_of(engine);
-    model.hold_done_low = on && fault == "done_low";
-    model.hold_done_high = on && fault == "done_high";
-    model.hold_ack_high = on && fault == "ack_high";
+    model.hold_done = on && fault == "done_low";
+    model.hold_release = on && fault == "held";
   endfunction
 
   function bit stuck_level();
-    if (fault == "ack_high") begin
-      return vif.i_qsc_ack[engine] === 1'b1;
+    if (fault == "done_low") begin
+      return vif.i_erst_done[engine] === 1'b0;
     end
-    return vif.i_erst_done[engine] === 1'b1;
+    return vif.i_qsc_ack[engine] === 1'b1 && vif.i_erst_done[engine] === 1'b1;
   endfunction
 
   virtual task body();
@@ -128,7 +129,7 @@ class sqs_test_settle extends sqs_test_event_base;
       check(probe.erst_rise[engine] < started, $sformatf(
             "engine %0d got a reset request with its %s level stuck", engine, fault));
     end
-    if (fault == "ack_high") begin
+    if (fault == "held") begin
       check(probe.qsc_rise[engine] < started, $sformatf(
             "engine %0d got a quiesce request with its acknowledge still high", engine));
     end
@@ -154,7 +155,8 @@ class sqs_test_settle extends sqs_test_event_base;
     // the engine is mended and the controller comes back
     set_fault(1'b0);
     env.wait_cycles(10);
-    check(!stuck_level(), $sformatf("engine %0d kept its %s level once mended", engine, fault));
+    check(vif.i_qsc_ack[engine] === 1'b0 && vif.i_erst_done[engine] === 1'b0, $sformatf(
+          "engine %0d kept an acknowledge high once mended", engine));
     write_reg(sqs_fw::REG_IRQ_STATUS, 32'hf);
     enable();
     create_queues();
@@ -170,12 +172,12 @@ function automatic sqs_test create_settle_test(string name);
       sqs_test_settle test = new(name, "done_low", ENG_RD0);
       return test;
     end
-    "settle_done_high": begin
-      sqs_test_settle test = new(name, "done_high", ENG_MSIX);
+    "settle_held_msix": begin
+      sqs_test_settle test = new(name, "held", ENG_MSIX);
       return test;
     end
-    "settle_ack_high": begin
-      sqs_test_settle test = new(name, "ack_high", ENG_WR0);
+    "settle_held_write": begin
+      sqs_test_settle test = new(name, "held", ENG_WR0);
       return test;
     end
     default: return null;
