@@ -380,7 +380,11 @@ class sqs_test_register_first_cycle extends sqs_test_register_base;
     while (env.fw.queue.size() > 0 || env.fw.state != 0) begin
       @(posedge vif.i_clk);
     end
+    // Inputs go idle in the same step as the models stop, because the environment
+    // may or may not have stepped at this edge. Otherwise a response it had offered
+    // stays on a port after its transfer and is taken a second time.
     env.manual = 1'b1;
+    env.drive_idle();
     @(posedge vif.i_clk);
     vif.i_rst_n <= 1'b0;
     env.drive_idle();

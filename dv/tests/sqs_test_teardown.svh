@@ -89,6 +89,8 @@ class sqs_test_delete_half_fetch extends sqs_test_directed;
     num_cqs = num_queues;
   endfunction
 
+  int fetch_reads;
+
   function bit fetch_open(int q);
     foreach (env.fetch.fetching[serial]) begin
       if (env.fetch.fetching[serial].sqid == q) begin
@@ -97,6 +99,21 @@ class sqs_test_delete_half_fetch extends sqs_test_directed;
     end
     return 1'b0;
   endfunction
+
+  // reads of the SQ on the fetch tap, from AR to the last R beat
+  task watch_fetch(int q);
+    forever begin
+      @(posedge vif.i_clk);
+      if (vif.i_tap_arvalid[ENG_FETCH] && vif.i_tap_arready[ENG_FETCH]
+          && vif.i_tap_arid[ENG_FETCH] == AXI_ID_W'(q)) begin
+        fetch_reads++;
+      end
+      if (vif.i_tap_rvalid[ENG_FETCH] && vif.i_tap_rready[ENG_FETCH] && vif.i_tap_rlast[ENG_FETCH]
+          && vif.i_tap_rid[ENG_FETCH] == AXI_ID_W'(q) && fetch_reads > 0) begin
+        fetch_reads--;
+      end
+    end
+  endtask
 
   virtual task body();
     int q = num_queues;
@@ -109,10 +126,19 @@ class sqs_test_delete_half_fetch extends sqs_test_directed;
     bring_up();
     create_queues();
     traffic(2000);
-    for (int cycles = 0; cycles < 5000 && !fetch_open(q); cycles++) begin
+
+    // a fetch of the SQ must be under way on its tap, so the test starts one itself
+    // whenever none is pending
+    fork
+      watch_fetch(q);
+    join_none
+    for (int cycles = 0; cycles < 5000 && fetch_reads == 0; cycles++) begin
+      if (!fetch_open(q)) begin
+        void'(fetch_one(q));
+      end
       env.wait_cycles(1);
     end
-    check(fetch_open(q), $sformatf("no fetch from SQ %0d in progress", q));
+    check(fetch_reads > 0, $sformatf("no fetch from SQ %0d in progress on the fetch tap", q));
 
     issue(OP_DELETE_SQ, q, 0, 0, 0, ticket);
     await(ticket, 60000, entry);
