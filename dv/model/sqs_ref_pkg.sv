@@ -1263,8 +1263,12 @@ package sqs_ref_pkg;
     endfunction
 
     function void done_entry(int ticket, int op, int result, int qid);
+      bit pushed = 0;
       note($sformatf("done entry ticket %0d op %0d result %0d qid %0d", ticket, op, result, qid));
-      if (op == OP_QUEUE_FAULT) begin
+      // a QUEUE_FAULT that firmware pushed itself ends with its own ticket
+      foreach (fw_wait[i]) if (fw_wait[i].ticket == ticket && fw_wait[i].op == op) pushed = 1;
+      foreach (fw_q[i]) if (fw_q[i].ticket == ticket && fw_q[i].op == op) pushed = 1;
+      if (op == OP_QUEUE_FAULT && !pushed) begin
         sqs_ref_doom td = (qid <= NUM_IOQ) ? teardown_of(qid) : null;
         if (td != null && td.kind == DOOM_FAULT) end_teardown(td, "queue fault done");
         else if (qid <= NUM_IOQ && fault_entries_maybe[qid] > 0) fault_entries_maybe[qid]--;
@@ -1355,8 +1359,9 @@ package sqs_ref_pkg;
                       op == QCTL_ENABLE ? "ENABLE" : "FENCE", qid, epoch));
     endfunction
 
+    // an ENABLE queued before a controller reset may still leave with the epoch it was queued with
     function void check_enable_epoch(int qid, int epoch, int expected);
-      if (epoch == sq_epoch[qid]) begin
+      if (epoch == sq_epoch[qid] || epoch == expected) begin
         sq_epoch_alt[qid] = -1;
         return;
       end
@@ -2070,6 +2075,12 @@ package sqs_ref_pkg;
       sq_cqid[0] = 0;
       sq_fenced[0] = 0;
       sq_change[0] = now;
+      // an ENABLE of an earlier enable that a controller reset flushed never comes
+      for (int i = qctl_exp.size() - 1; i >= 0; i--) begin
+        if (qctl_exp[i].optional && qctl_exp[i].op == QCTL_ENABLE && qctl_exp[i].qid == 0) begin
+          qctl_exp.delete(i);
+        end
+      end
       qctl_exp.push_back('{QCTL_ENABLE, 0, sq_epoch[0], 0});
       note("enable");
     endfunction
@@ -2119,8 +2130,21 @@ package sqs_ref_pkg;
       end
       fill = 0;
       open_cmds.delete();
+      // The table clear emptied the forwarded descriptor and done outputs, so a request
+      // that was not forwarded by now never will be, and must not match a new command
+      // whose tag and generation restart at the same values.
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int i = 0; i < port_q[p].size(); i++) port_q[p][i].lenient = 1;
+        if (p < PORT_CPL) begin
+          for (int i = port_q[p].size() - 1; i >= 0; i--) begin
+            if (!port_q[p][i].counted) begin
+              int k = drop_kind(port_q[p][i]);
+              drop_maybe[k]++;
+              if (k == DROP_DESC) drop_maybe[DROP_DESC_SILENT]++;
+              port_q[p].delete(i);
+            end
+          end
+        end
         settle_port(p);
       end
       for (int q = 0; q < NUM_Q; q++) cq_count[q] = 0;
@@ -2180,7 +2204,7 @@ package sqs_ref_pkg;
       // global fence
       if (lv.gfence && !p.gfence && !(seq_on || shn != 0 || fatal_maybe || fatal_definite || qsc_overdue(lv)))
         error("o_gfence rose with no shutdown, reset or fatal event");
-      if (!lv.gfence && p.gfence && !(en_pending || ready))
+      if (!lv.gfence && p.gfence && !(en_pending || ready || flr_racing()))
         error("o_gfence fell although the controller was not enabled");
 
       // enable
@@ -2196,7 +2220,7 @@ package sqs_ref_pkg;
           ready = lv.rdy;
           adm_known = lv.rdy;
         end
-      end else if (lv.rdy && !p.rdy) begin
+      end else if (lv.rdy && !p.rdy && !flr_racing()) begin
         error("CSTS.RDY rose without CC.EN being set");
         ready = 1;
       end
@@ -2298,6 +2322,12 @@ package sqs_ref_pkg;
       if (!lv.flr_req && p.flr_req) flr_drop_cycle = now;
 
       last = lv;
+    endfunction
+
+    // An FLR reaches the block through its synchronizer, so an enable written just
+    // before the request may still finish in the first cycles of the sequence.
+    function bit flr_racing();
+      return seq_on && seq_flr && now - seq_cycle <= seq_slack;
     endfunction
 
     function bit engine_reset_asked(int e);

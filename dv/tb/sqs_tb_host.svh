@@ -421,7 +421,8 @@ class sqs_fw;
         default: ;
       endcase
     end
-    if (entry.op == OP_QUEUE_FAULT) begin
+    // unsolicited entries carry ticket 0, which firmware never uses
+    if (entry.op == OP_QUEUE_FAULT && entry.ticket == 0) begin
       unsolicited.push_back(entry);
     end else if (done_by_ticket.exists(entry.ticket)) begin
       sqs_tb_log::error($sformatf("second done entry for ticket %0d", entry.ticket));
