@@ -146,16 +146,18 @@ targets:
 mutants:
 	@python3 dv/mutants/mutate.py run $(MUTANT) --seed $(SEED) --jobs $(JOBS)
 
-# line and branch coverage of the RTL, measured in Verilator; the tests at the
-# default sizes reach all that the whole list reaches, and COV_SIZES= runs them all
+# line and branch coverage of the RTL and the test plan's cover points, measured
+# in Verilator over the whole test list; COV_SIZES=1024:64:4 runs the tests of
+# one size set only, which leaves the size bins unhit
 COV_MIN ?= 90
-COV_SIZES ?= $(NUM_TAGS):$(NUM_IOQ):$(NUM_DMA)
+COV_SIZES ?=
 COV_SKIP ?=
 
 .PHONY: coverage
 
 coverage:
 	@python3 dv/coverage.py --list $(TESTS_LIST) --rtl $(RTL_F) --waivers rtl/lint/coverage.vlt \
+	  --bin-exclusions dv/cov/excluded_bins.txt \
 	  --out $(BUILD)/cov --seed $(SEED) --jobs $(JOBS) --min $(COV_MIN) \
 	  --sizes $(NUM_TAGS) $(NUM_IOQ) $(NUM_DMA) $(addprefix --only-sizes ,$(COV_SIZES)) \
 	  $(addprefix --test ,$(TEST)) $(addprefix --skip ,$(COV_SKIP))

@@ -284,6 +284,25 @@ def read_waivers(path):
     return waivers, problems
 
 
+# cover bins left out, one a line: the bin's name (cg.point.bin, with * and ?), then the reason
+def read_bin_exclusions(path):
+    exclusions, problems = [], []
+    if not os.path.isfile(path):
+        return exclusions, [f"{path}: not found"]
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            line = text.split("#", 1)[0].strip()
+            if not line:
+                continue
+            name, _, reason = line.partition(" ")
+            if not reason.strip():
+                problems.append(f"{path}:{number}: exclusion of {name} without a reason")
+                continue
+            exclusions.append({"where": f"{path}:{number}", "pattern": name, "reason": reason.strip(),
+                               "bins": 0, "hit": 0})
+    return exclusions, problems
+
+
 def waiver_for(waivers, path, lines):
     for waiver in waivers:
         inside = all(waiver["first"] <= line <= waiver["last"] for line in lines)
@@ -323,7 +342,8 @@ def analyse(points, rtl_files, waivers):
     for fields, count in points:
         kind, path = fields.get("t"), fields["f"]
         if kind in COVER_TYPES:
-            covers.append((fields, count))
+            if fields.get("bin_type") not in ("ignore", "illegal"):
+                covers.append((fields, count))
             continue
         if kind not in CODE_TYPES or path not in lines:
             continue
@@ -381,7 +401,7 @@ def source_text(path, line):
     return text[line - 1].strip() if 0 < line <= len(text) else ""
 
 
-def report(lines, branches, covers, dropped, waivers):
+def report(lines, branches, covers, dropped, waivers, exclusions):
     out = []
     table = []
     totals = [0, 0, 0, 0]
@@ -419,13 +439,7 @@ def report(lines, branches, covers, dropped, waivers):
         text = source_text(path, waiver["first"]) if "path" in waiver else ""
         out.append(f"excluded {path}:{where} ({waiver['points']} points): {text}")
 
-    hit = sum(1 for _, count in covers if count > 0)
-    out.append(f"cover points: {hit} of {len(covers)} hit")
-    for fields, count in covers:
-        if count == 0:
-            name = fields.get("h", "") or fields.get("o", "")
-            out.append(f"  not hit: {fields['f']}:{fields.get('l')} {name}")
-
+    out += cover_report(covers, exclusions)
     missed = []
     for path in sorted(lines):
         for first, last in ranges(line for line, hit in lines[path].items() if not hit):
@@ -435,6 +449,56 @@ def report(lines, branches, covers, dropped, waivers):
             if not hit:
                 missed.append(f"{path}:{start} {kind}: {source_text(path, start)}")
     return out, totals, missed
+
+
+def bin_name(fields):
+    return fields.get("h") or f"{fields.get('f')}:{fields.get('l')} {fields.get('o', '')}"
+
+
+# a bin's name is covergroup.point.bin, and the point is the first two parts
+def point_of(name):
+    return ".".join(name.split(".")[:2])
+
+
+def merge_bins(covers, exclusions):
+    bins = {}
+    for fields, count in covers:
+        name = bin_name(fields)
+        bins[name] = bins.get(name, 0) + count
+    excluded = {}
+    for name, count in bins.items():
+        for exclusion in exclusions:
+            if fnmatch.fnmatchcase(name, exclusion["pattern"]):
+                exclusion["bins"] += 1
+                exclusion["hit"] += count > 0
+                excluded[name] = exclusion
+                break
+    return bins, excluded
+
+
+def cover_report(covers, exclusions):
+    bins, excluded = merge_bins(covers, exclusions)
+    points = {}
+    for name, count in bins.items():
+        row = points.setdefault(point_of(name), [0, 0, 0])
+        if name in excluded:
+            row[2] += 1
+        else:
+            row[0] += count > 0
+            row[1] += 1
+    out = ["", f"{'cover point':<40} {'hit':>5} {'of':>5} {'excluded':>9}"]
+    for point in sorted(points):
+        hit, total, left_out = points[point]
+        out.append(f"{point:<40} {hit:>5} {total:>5} {left_out:>9}")
+    hit = sum(row[0] for row in points.values())
+    total = sum(row[1] for row in points.values())
+    out.append(f"cover bins: {hit} of {total} hit ({percent(hit, total):.1f}%), {len(excluded)} excluded")
+    for name in sorted(bins):
+        if bins[name] == 0 and name not in excluded:
+            out.append(f"  not hit: {name}")
+    for name in sorted(excluded):
+        out.append(f"  excluded: {name} ({excluded[name]['reason']})")
+    return out
 
 
 def read_durations(path):
@@ -499,8 +563,19 @@ def measure(args, rtl_files):
     return [f"{name}: {reason}" for name, passed, reason, _ in results if not passed and name not in known]
 
 
-def check(lines, totals, waivers, rtl_files, args):
+def check(lines, totals, waivers, rtl_files, covers, exclusions, args):
     problems = []
+    bins, excluded = merge_bins(covers, [dict(exclusion, bins=0, hit=0) for exclusion in exclusions])
+    if not bins:
+        problems.append("no cover points in the coverage data")
+    missed = sorted(name for name, count in bins.items() if count == 0 and name not in excluded)
+    if missed:
+        problems.append(f"{len(missed)} cover bins neither hit nor excluded (listed above)")
+    for exclusion in exclusions:
+        if exclusion["bins"] == 0:
+            problems.append(f"{exclusion['where']}: exclusion matches no cover bin")
+        if exclusion["hit"]:
+            problems.append(f"{exclusion['where']}: excluded bin {exclusion['pattern']} was hit")
     for waiver in waivers:
         if waiver["points"] == 0:
             problems.append(f"{waiver['where']}: exclusion matches no coverage point")
@@ -527,6 +602,8 @@ def main():
     parser.add_argument("--list", default="dv/tests.list")
     parser.add_argument("--rtl", default="rtl/sqs_eru.f", help="file list of the measured RTL")
     parser.add_argument("--waivers", default="rtl/lint/coverage.vlt")
+    parser.add_argument("--bin-exclusions", default="dv/cov/excluded_bins.txt",
+                        help="cover bins left out, each with its reason")
     parser.add_argument("--out", default="build/cov")
     parser.add_argument("--test", action="append", default=[], help="run only these tests (patterns)")
     parser.add_argument("--skip", action="append", default=[], help="leave these tests out (patterns)")
@@ -555,6 +632,8 @@ def main():
         if not shutil.which(tool):
             sys.exit(f"coverage: {tool} not found")
     waivers, problems = read_waivers(args.waivers)
+    exclusions, bin_problems = read_bin_exclusions(args.bin_exclusions)
+    problems += bin_problems
     rtl_files = [path for path in list_files(args.rtl) if path.endswith((".sv", ".v"))]
     if not args.report_only:
         problems += measure(args, rtl_files)
@@ -566,8 +645,8 @@ def main():
         with open(os.path.join(args.out, "rank.txt"), "w", encoding="utf-8") as handle:
             handle.write("\n".join(rank(results, rtl_files, args)) + "\n")
     lines, branches, covers, dropped = analyse(read_points(args.merged), rtl_files, waivers)
-    out, totals, missed = report(lines, branches, covers, dropped, waivers)
-    problems = check(lines, totals, waivers, rtl_files, args) + problems
+    out, totals, missed = report(lines, branches, covers, dropped, waivers, exclusions)
+    problems = check(lines, totals, waivers, rtl_files, covers, exclusions, args) + problems
 
     with open(os.path.join(args.out, "summary.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(out) + "\n")

@@ -9,3 +9,4 @@ sqs_tb_pkg.sv
 ../tests/sqs_review_tests_pkg.sv
 ../tests/sqs_directed_tests_pkg.sv
 tb_top.sv
+-F ../cov/cov_eru.f
