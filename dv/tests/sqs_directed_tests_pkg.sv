@@ -12,6 +12,7 @@ package sqs_directed_tests_pkg;
   `include "sqs_test_events.svh"
   `include "sqs_test_registers.svh"
   `include "sqs_test_recovery.svh"
+  `include "sqs_test_coverage.svh"
 
   function automatic sqs_test create_directed_test(string name);
     sqs_test test = create_teardown_test(name);
@@ -26,6 +27,9 @@ package sqs_directed_tests_pkg;
     end
     if (test == null) begin
       test = create_recovery_test(name);
+    end
+    if (test == null) begin
+      test = create_coverage_test(name);
     end
     return test;
   endfunction
