@@ -9,7 +9,7 @@ coverage_off -file "*/sqs_dmq.sv" -lines 311
 coverage_off -file "*/sqs_dmq.sv" -lines 361
 
 // the lane kind register is loaded only with the five named kinds
-coverage_off -file "*/sqs_tag.sv" -lines 794-795
+coverage_off -file "*/sqs_tag.sv" -lines 804-805
 
 // the head and slot state registers are loaded only with their named states
 coverage_off -file "*/sqs_tdn.sv" -lines 427
