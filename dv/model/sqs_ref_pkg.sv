@@ -2043,7 +2043,12 @@ package sqs_ref_pkg;
           cc = data;
           if (old_en && !data[0]) start_seq(0, 0, "CC.EN cleared");
           else if (!old_en && data[0]) begin
-            if (seq_on) seq_en_after = 1;
+            if (flr_racing() && !ready) begin
+              // the block may still enable, with the epoch from before the reset, while
+              // the FLR passes its synchronizer
+              qctl_exp.push_back('{QCTL_ENABLE, 0, (sq_epoch[0] + 15) % 16, 1});
+              seq_en_after = 1;
+            end else if (seq_on) seq_en_after = 1;
             else start_enable();
           end else if (data[0] && !seq_on) begin
             if (data[15:14] == 2'b01 && ready && shn == 0) start_shn(1);

@@ -155,9 +155,17 @@ class sqs_test_reset_matrix extends sqs_test_directed;
           void'(env.pcie.post(8'h00, 32'h0));
           fire();
         end else begin
-          env.pcie.write(HREG_CC, 32'h1);
+          // the enabling write is only posted, so the sweep also starts the source
+          // before the write is taken, as an FLR needs for its synchronizer
+          if (source == "rst_n") begin
+            while (env.fw.queue.size() > 0 || env.fw.state != 0) begin
+              @(posedge vif.i_clk);
+            end
+          end
+          void'(env.pcie.post(HREG_CC, 32'h1));
           env.wait_cycles(delay);
           fire();
+          wait_posted();
         end
       end
       CST_READY: begin
@@ -234,7 +242,7 @@ class sqs_test_reset_matrix extends sqs_test_directed;
         while (env.fw.queue.size() > 0 || env.fw.state != 0) begin
           env.wait_cycles(1);
         end
-        env.wait_cycles(3);
+        env.wait_cycles(10);
       end
       default: begin
         int d = data_engine(1'b0, 0);
