@@ -777,6 +777,7 @@ package sqs_ref_pkg;
     bit fatal_seen;
     bit fatal_maybe;
     longint fatal_maybe_cycle;
+    int err_pend_tag[NUM_DE];
     bit silent;
     longint silent_cycle;
     int reset_engines[int];
@@ -891,6 +892,7 @@ package sqs_ref_pkg;
       fatal_seen = 0;
       fatal_maybe = 0;
       fatal_maybe_cycle = -1000;
+      foreach (err_pend_tag[d]) err_pend_tag[d] = -1;
       flr_drop_cycle = -1000;
       silent = 0;
       reset_engines.delete();
@@ -1848,9 +1850,15 @@ package sqs_ref_pkg;
           proto_event(op, EV_PROTO_DONE, 0);
       end
 
+      // An engine's error abort waits while a cancel buffer is full, and a second error
+      // report of that engine for another tag then loses an action. The model does not
+      // see the buffers, so it allows the fatal event until the first abort shows.
       if (err && !op.lenient && op.owner != null) begin
-        if (sev(EV_DONE_ERR) == SEV_COMMAND) add_event_abort(op);
-        else if (sev(EV_DONE_ERR) != SEV_LOG) maybe_fatal("DONE_ERR");
+        if (sev(EV_DONE_ERR) == SEV_COMMAND) begin
+          if (err_pend_tag[d] >= 0 && err_pend_tag[d] != tag) maybe_fatal("LOST_ACTION");
+          err_pend_tag[d] = tag;
+          add_event_abort(op);
+        end else if (sev(EV_DONE_ERR) != SEV_LOG) maybe_fatal("DONE_ERR");
       end
     endfunction
 
@@ -2000,6 +2008,7 @@ package sqs_ref_pkg;
 
     function void rel(int tag, int gen, int cause);
       sqs_ref_cmd cands[$];
+      foreach (err_pend_tag[d]) if (err_pend_tag[d] == tag) err_pend_tag[d] = -1;
       same_tag(tag, gen, cands);
       foreach (cands[i]) begin
         sqs_ref_cmd c = cands[i];
@@ -2022,6 +2031,7 @@ package sqs_ref_pkg;
 
     function void cancel(int d, int tag, int gen);
       sqs_ref_cmd cands[$];
+      foreach (err_pend_tag[e]) if (err_pend_tag[e] == tag) err_pend_tag[e] = -1;
       same_tag(tag, gen, cands);
       foreach (cands[i]) begin
         sqs_ref_cmd c = cands[i];

@@ -288,8 +288,9 @@ endclass
 // a quiesce timeout in each stage of the ordered reset, and in a single-engine
 // reset of a read and of a write engine
 class sqs_test_quiesce_stages extends sqs_test_directed;
-  localparam int TIMEOUT = 300;
-  localparam int STALL = 2500;
+  // long enough for the stages that are not stalled to drain at the link rate
+  localparam int TIMEOUT = 1500;
+  localparam int STALL = 6000;
 
   function new(string name);
     super.new(name);
@@ -596,6 +597,181 @@ class sqs_test_cancel_reuse extends sqs_test_directed;
   endtask
 endclass
 
+// SLVERR and DECERR on a read of the fetch engine, which name an SQ and become
+// queue faults, then the SQ created again
+class sqs_test_fetch_errors extends sqs_test_directed;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  virtual function void configure();
+    cfg.fetch_axi = 1'b1;
+    cfg.fetch_pct = 30;
+    cfg.read_weight = 1;
+    cfg.write_weight = 1;
+    cfg.none_weight = 1;
+    cfg.rd_latency = 100;
+    num_queues = (NUM_IOQ < 4) ? NUM_IOQ : 4;
+    num_cqs = num_queues;
+  endfunction
+
+  task fault_by_fetch(int q, bit decerr);
+    int faults = env.fw.unsolicited.size();
+    env.fetch.generate_on = 1'b0;
+    for (int cycles = 0; cycles < 5000 && env.fetch.fetching.num() > 0; cycles++) begin
+      env.wait_cycles(1);
+    end
+    if (decerr) begin
+      env.hosts[ENG_FETCH].decerr_permille = 1000;
+    end else begin
+      env.hosts[ENG_FETCH].slverr_permille = 1000;
+    end
+    check(fetch_one(q), $sformatf("no fetch started on SQ %0d", q));
+    for (int cycles = 0; cycles < 5000 && env.fetch.fetching.num() > 0; cycles++) begin
+      env.wait_cycles(1);
+    end
+    env.hosts[ENG_FETCH].decerr_permille = 0;
+    env.hosts[ENG_FETCH].slverr_permille = 0;
+    for (int cycles = 0; cycles < 60000 && env.fw.unsolicited.size() == faults; cycles++) begin
+      env.wait_cycles(1);
+    end
+    check(env.fw.unsolicited.size() > faults && env.fw.unsolicited[$].qid == q
+          && env.fw.unsolicited[$].result == RES_OK,
+          $sformatf("no queue fault done entry for SQ %0d after a fetch %s", q,
+                    decerr ? "DECERR" : "SLVERR"));
+    env.fw.create_queue(q, cq_of(q), 1'b0);
+    env.fetch.generate_on = 1'b1;
+    traffic(1000);
+  endtask
+
+  virtual task body();
+    start();
+    bring_up();
+    create_queues();
+    traffic(1000);
+    fault_by_fetch(1, 1'b0);
+    fault_by_fetch((NUM_IOQ > 1) ? 2 : 1, 1'b1);
+    env.drain();
+    expect_abort_count(name);
+  endtask
+endclass
+
+// an insert with an old epoch on an active SQ, as a faulty fetch engine would send
+// it, and a CQ that a controller reset finds deleted
+class sqs_test_stale_insert extends sqs_test_directed;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  virtual function void configure();
+    cfg.fetch_pct = 40;
+    cfg.read_weight = 1;
+    cfg.write_weight = 1;
+    cfg.none_weight = 1;
+    num_queues = (NUM_IOQ < 4) ? NUM_IOQ : 4;
+    num_cqs = num_queues;
+  endfunction
+
+  virtual task body();
+    int q = 1;
+    int refused;
+    int drops[NUM_DROP];
+    int drops_after[NUM_DROP];
+    sqs_cmd cmd;
+
+    start();
+    bring_up();
+    create_queues();
+    traffic(1500);
+    if (NUM_IOQ > 1) begin
+      run_op(OP_DELETE_SQ, num_queues, 0, 0, 0, RES_OK, 60000);
+      run_op(OP_DELETE_CQ, 0, num_cqs, 0, 0, RES_OK, 60000);
+    end
+    recover();
+    traffic(1000);
+
+    env.fw.read_drop_counts(drops);
+    refused = env.fetch.refused;
+    cmd = env.fetch.new_cmd(q, 1'b0);
+    cmd.epoch = (env.fetch.epoch[q] + 15) % 16;
+    env.fetch.ins_queue.push_back(cmd);
+    for (int cycles = 0; cycles < 2000 && env.fetch.refused == refused; cycles++) begin
+      env.wait_cycles(1);
+    end
+    check(env.fetch.refused == refused + 1, "the insert with the old epoch was not refused");
+    env.fw.read_drop_counts(drops_after);
+    check(drops_after[DROP_INS_REFUSED] >= drops[DROP_INS_REFUSED] + 1,
+          "DROP_CNT0 did not count the insert with the old epoch");
+    traffic(1000);
+    env.drain();
+  endtask
+endclass
+
+// a second error done report on an engine while the abort of its first waits for
+// room in a full cancel buffer, which loses an action and is controller-fatal
+class sqs_test_lost_action extends sqs_test_directed;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  virtual function void configure();
+    cfg.fetch_pct = 60;
+    cfg.sq_depth = 48;
+    cfg.read_weight = 1;
+    cfg.write_weight = 0;
+    cfg.none_weight = 0;
+    cfg.desc_max = 3;
+    cfg.burst_max = 4;
+    cfg.rd_latency = 300;
+    num_queues = (NUM_IOQ < 2) ? NUM_IOQ : 2;
+    num_cqs = num_queues;
+  endfunction
+
+  virtual task body();
+    int q = 1;
+    int ticket;
+    int since;
+    bit found = 1'b0;
+    log_entry_t entries[$];
+
+    start();
+    bring_up();
+    create_queues();
+    traffic(1000);
+    log_pointer(since);
+
+    // no engine takes a cancel, so the delete walk fills the cancel buffers
+    cfg.cancel_ready_pct = 0;
+    wait_open(q, 8, 20000);
+    issue(OP_DELETE_SQ, q, 0, 0, 0, ticket);
+    env.wait_cycles(200);
+    for (int d = 0; d < NUM_DE; d++) begin
+      env.hosts[d+1].slverr_permille = 1000;
+    end
+    for (int cycles = 0; cycles < 20000 && vif.o_csts_cfs !== 1'b1; cycles++) begin
+      env.wait_cycles(1);
+    end
+    check(vif.o_csts_cfs === 1'b1, "CSTS.CFS not set by a lost action");
+    for (int d = 0; d < NUM_DE; d++) begin
+      env.hosts[d+1].slverr_permille = 0;
+    end
+    cfg.cancel_ready_pct = 100;
+    read_new_log(since, entries);
+    foreach (entries[i]) begin
+      if (entries[i].event_class == EV_LOST_ACTION) begin
+        found = 1'b1;
+        check(entries[i].level == SEV_FATAL, $sformatf("LOST_ACTION logged as %s",
+                                                         describe_log(entries[i])));
+      end
+    end
+    check(found, "no LOST_ACTION entry in the log");
+
+    recover();
+    traffic(1000);
+    env.drain();
+  endtask
+endclass
+
 function automatic sqs_test create_coverage_test(string name);
   string sources[$] = '{"cc_en", "nssr", "flr", "shn_normal", "shn_abrupt", "fatal", "rst_n"};
   foreach (sources[i]) begin
@@ -603,6 +779,18 @@ function automatic sqs_test create_coverage_test(string name);
       sqs_test_reset_matrix test = new(name, sources[i]);
       return test;
     end
+  end
+  if (name == "lost_action") begin
+    sqs_test_lost_action test = new(name);
+    return test;
+  end
+  if (name == "fetch_errors") begin
+    sqs_test_fetch_errors test = new(name);
+    return test;
+  end
+  if (name == "stale_insert") begin
+    sqs_test_stale_insert test = new(name);
+    return test;
   end
   if (name == "cancel_reuse") begin
     sqs_test_cancel_reuse test = new(name);
