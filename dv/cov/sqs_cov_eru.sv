@@ -19,11 +19,17 @@ module sqs_cov_eru
     input logic               ins_rsp_ok,
     input logic [TAG_W-1:0]   ins_rsp_tag,
     input logic [GEN_W-1:0]   ins_rsp_gen,
-    input logic [QID_W-1:0]   ins_rsp_sqid,
     input logic               qctl_take,
     input qctl_op_e           qctl_op,
     input logic [QID_W-1:0]   qctl_qid,
-    input logic [EPOCH_W-1:0] qctl_epoch,
+
+    // command processor
+    input logic [ NUM_DE-1:0]               desc_take,
+    input logic [ NUM_DE-1:0][   QID_W-1:0] desc_sqid,
+    input logic [ NUM_DE-1:0][ EPOCH_W-1:0] desc_epoch,
+    input logic                             cpl_take,
+    input logic [  QID_W-1:0]               cpl_sqid,
+    input logic [EPOCH_W-1:0]               cpl_epoch,
 
     // engines
     input logic [ NUM_DE-1:0]               cancel_take,
@@ -106,7 +112,7 @@ module sqs_cov_eru
     CORNER_ABORT_MID_BURST    = 3'd1,
     CORNER_CC_EN_DELETE       = 3'd2,
     CORNER_CQP_SLVERR_SHN     = 3'd3,
-    CORNER_RECREATE_OLD_READS = 3'd4
+    CORNER_RECREATE_OLD_EPOCH = 3'd4
   } corner_e;
 
   typedef enum logic [3:0] {
@@ -142,7 +148,7 @@ module sqs_cov_eru
       bins abort_mid_burst = {CORNER_ABORT_MID_BURST};
       bins cc_en_clear_during_delete = {CORNER_CC_EN_DELETE};
       bins cqp_slverr_in_normal_shutdown = {CORNER_CQP_SLVERR_SHN};
-      bins recreate_with_old_reads = {CORNER_RECREATE_OLD_READS};
+      bins recreate_with_old_epoch_requests = {CORNER_RECREATE_OLD_EPOCH};
     }
   endgroup
 
@@ -332,10 +338,7 @@ module sqs_cov_eru
   int data_open[NUM_TAGS];
   int write_ids[NUM_ENG][$];
   bit cancel_mid_burst[NUM_TAGS];
-  logic [QID_W-1:0] tag_sqid[NUM_TAGS];
-  logic [EPOCH_W-1:0] tag_epoch[NUM_TAGS];
   logic [GEN_W-1:0] tag_gen[NUM_TAGS];
-  logic [EPOCH_W-1:0] enabled_epoch[NUM_Q];
   qstate_e sq_state_last[NUM_Q];
   qstate_e cq_state_last[NUM_Q];
 
@@ -385,15 +388,14 @@ module sqs_cov_eru
         end
       end
       if (ins_rsp_valid && ins_rsp_ok) begin
-        tag_sqid[ins_rsp_tag]  = ins_rsp_sqid;
-        tag_epoch[ins_rsp_tag] = sq_epoch[ins_rsp_sqid];
-        tag_gen[ins_rsp_tag]   = ins_rsp_gen;
-      end
-      if (qctl_take && qctl_op == QCTL_ENABLE) begin
-        enabled_epoch[qctl_qid] = qctl_epoch;
+        tag_gen[ins_rsp_tag] = ins_rsp_gen;
       end
     end
   end
+
+  function automatic logic old_epoch(logic [QID_W-1:0] sqid, logic [EPOCH_W-1:0] epoch);
+    return sqid != '0 && 32'(sqid) < NUM_Q && sq_state[sqid] == Q_ACTIVE && epoch != sq_epoch[sqid];
+  endfunction
 
   function automatic void sample_corners();
     if (qctl_take && qctl_op == QCTL_FENCE && fetch_open[qctl_qid] > 0) begin
@@ -420,17 +422,15 @@ module sqs_cov_eru
     begin
       corner_cov.sample(CORNER_CQP_SLVERR_SHN);
     end
-    for (int eng = ENG_RD0; eng < ENG_WR0; eng++) begin
-      if (tap_r[eng]) begin
-        int tag;
-        int sqid;
-        tag  = int'(TAG_W'(tap_rid[eng]));
-        sqid = int'(tag_sqid[tag]);
-        if (sqid != 0 && sqid < NUM_Q && sq_state[sqid] == Q_ACTIVE
-            && enabled_epoch[sqid] != tag_epoch[tag]) begin
-          corner_cov.sample(CORNER_RECREATE_OLD_READS);
-        end
+    // The delete waits for every burst of the SQ, so what still arrives for the old
+    // epoch after the SQ is created again are the command processor's requests.
+    for (int d = 0; d < NUM_DE; d++) begin
+      if (desc_take[d] && old_epoch(desc_sqid[d], desc_epoch[d])) begin
+        corner_cov.sample(CORNER_RECREATE_OLD_EPOCH);
       end
+    end
+    if (cpl_take && old_epoch(cpl_sqid, cpl_epoch)) begin
+      corner_cov.sample(CORNER_RECREATE_OLD_EPOCH);
     end
   endfunction
 

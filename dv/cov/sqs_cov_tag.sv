@@ -40,8 +40,7 @@ module sqs_cov_tag
     input logic [NUM_WALK-1:0]            walk_start_live,
     input logic [NUM_WALK-1:0]            walk_active,
     input logic [NUM_WALK-1:0][TAG_W-1:0] walk_cursor,
-    input logic [NUM_WALK-1:0][QID_W-1:0] walk_sqid,
-    input logic [NUM_WALK-1:0][TAG_W-1:0] walk_addr
+    input logic [NUM_WALK-1:0][QID_W-1:0] walk_sqid
 );
 
   // lane kinds of sqs_tag
@@ -253,19 +252,18 @@ module sqs_cov_tag
     end
   end
 
-  // walk cursor fix-ups
+  // walk cursor fix-ups; a step read in stage 1 of a tag that stage 2 unlinks is dropped
   always @(posedge i_clk) begin
     if (i_rst_n) begin
+      if (s1_valid && s1_kind == KIND_WALK && unl_valid && unl_tag == s1_tag) begin
+        fixup_cov.sample(FIX_STEP_DROPPED);
+      end
       for (int slot = 0; slot < NUM_WALK; slot++) begin
         if (walk_start[slot] && walk_start_live[slot] && unl_valid && walk_start_head[slot] == unl_tag) begin
           fixup_cov.sample(FIX_UNLINK_START);
         end
         if (walk_active[slot] && !walk_start[slot] && unl_valid && walk_cursor[slot] == unl_tag) begin
           fixup_cov.sample(unl_tail ? FIX_UNLINK_TAIL : FIX_UNLINK_NEXT);
-        end
-        if (walk_active[slot] && unl_valid && walk_addr[slot] != walk_cursor[slot]
-            && walk_addr[slot] == unl_tag) begin
-          fixup_cov.sample(FIX_STEP_DROPPED);
         end
         if (walk_active[slot] && ins_commit && ins_sqid == walk_sqid[slot]) begin
           fixup_cov.sample(FIX_TAIL_INSERT);

@@ -29,6 +29,5 @@ bind sqs_tag sqs_cov_tag u_cov_tag (
     .walk_start_live(u_walk.start_live),
     .walk_active    (u_walk.active_r),
     .walk_cursor    (u_walk.cursor_r),
-    .walk_sqid      (u_walk.sqid_r),
-    .walk_addr      (walk_addr)
+    .walk_sqid      (u_walk.sqid_r)
 );
