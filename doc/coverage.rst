@@ -1,11 +1,13 @@
 Coverage
 ========
 
-Line and branch coverage of the RTL is measured in Verilator, which runs the
-same testbenches as the project simulator. ``make coverage`` builds and runs
-the tests of the test list with coverage on, merges what they reached and fails
-when the RTL's line or branch coverage is below 90 %, when a build or a test
-fails, or when an exclusion no longer holds.
+Line and branch coverage of the RTL and the cover points of the test plan are
+measured in Verilator, which runs the same testbenches as the project
+simulator. ``make coverage`` builds and runs the tests of the test list with
+coverage on, merges what they reached and fails when the RTL's line or branch
+coverage is below 90 %, when a cover bin is neither hit nor excluded, when a
+build or a test fails, or when an exclusion no longer holds. The cover points
+themselves are described in `Verification <verification.rst>`_.
 
 Measurement
 -----------
@@ -59,15 +61,16 @@ that one simulator takes.
 Running
 -------
 
-By default ``make coverage`` runs the tests at the default sizes. They reach
-every line and branch that the whole list reaches, at a fraction of the cost,
-because every other size needs a build of its own. The variables are:
+``make coverage`` runs every test of the list, at every size it names. The
+tests at the default sizes reach every line and branch that the whole list
+reaches, but the size bins and several cover points need the builds at 64 and
+4,096 tags, 1 and 128 queues and 1 and 8 engines. The variables are:
 
 ============= ============ ====================================================
 variable      default      meaning
 ============= ============ ====================================================
-``COV_SIZES`` default      sizes to run, as ``TAGS:IOQ:DMA``; empty runs every
-              sizes        test of the list
+``COV_SIZES``              sizes to run, as ``TAGS:IOQ:DMA``; empty runs every
+                           test of the list
 ``COV_SKIP``               tests left out, by name or pattern (``fifo_*``)
 ``COV_MIN``   90           required line and branch coverage, in percent
 ``TEST``                   run only these tests
@@ -132,39 +135,40 @@ file                   code                    reason
 Results
 -------
 
-The figures below were measured by ``make coverage`` at the default sizes
-(81 tests, seed 1). ``make coverage COV_SIZES=`` (the whole list, 112 tests)
-reached exactly the same lines and branches.
+The figures below were measured at seed 1 by ``make coverage`` over the whole
+test list of that time (125 tests in 26 builds). ``eru_quiesce_stages``, which
+failed there on too short a timeout, and the tests added after it
+(``eru_fetch_errors``, ``eru_stale_insert`` and the known issue
+``eru_lost_action``) were run on the default sizes with the same runner, and
+the passing ones were merged in with ``verilator_coverage``. The cover points were
+measured before the definitions of the recreate corner and the dropped walk
+step were corrected, so those two bins are counted as not hit.
 
 ========== ===================== =====================
 unit       lines                 branches
 ========== ===================== =====================
-sqs_tag    100.0 % (496 of 496)  100.0 % (165 of 165)
+sqs_tag    100.0 % (533 of 533)  100.0 % (177 of 177)
 sqs_qctx   100.0 % (127 of 127)  100.0 % (38 of 38)
-sqs_tdn    98.4 % (374 of 380)   94.4 % (167 of 177)
-sqs_dmq    98.2 % (269 of 274)   96.2 % (76 of 79)
-sqs_rst    97.4 % (228 of 234)   96.4 % (81 of 84)
-sqs_evt    100.0 % (374 of 374)  97.7 % (86 of 88)
+sqs_tdn    99.5 % (378 of 380)   97.2 % (172 of 177)
+sqs_dmq    99.3 % (272 of 274)   97.5 % (77 of 79)
+sqs_rst    100.0 % (234 of 234)  98.8 % (83 of 84)
+sqs_evt    100.0 % (374 of 374)  98.9 % (87 of 88)
 sqs_csr    100.0 % (136 of 136)  100.0 % (63 of 63)
 common     100.0 % (123 of 123)  100.0 % (53 of 53)
-total      99.2 % (2127 of 2144) 97.6 % (729 of 747)
+total      99.8 % (2177 of 2181) 98.8 % (750 of 759)
 ========== ===================== =====================
 
-The top (``sqs_eru``) holds only instances and connections and has no coverage
-points. Three tests of the list failed in that run and are not in the figures:
-``eru_delete_half_fetch``, ``eru_register_first_cycle`` and
-``eru_reset_engine_timeout``. The target therefore failed, although the figures
-are above 90 %.
+Of the 357 cover bins, 35 are excluded and 318 of the other 322 are hit. The
+bins not hit are ``lost_action`` and its cross with ``fatal``, because
+``eru_lost_action`` fails in Verilator, and the two bins whose definitions
+changed.
 
-On 8 cores ``make coverage`` took 4 minutes and 29 CPU-minutes from empty
-build folders, of which 8 went to simulation and the rest to compiling. From
-the CPU time, 2 cores need about 15 minutes. The whole list took 13 minutes
-and 83 CPU-minutes on 8 cores, most of it in the build at 4,096 tags. A rerun
-with the builds kept and the sources unchanged took under 2 minutes. The unit
-tests of the common pieces other than ``reg_slice`` and ``ram_1r1w_flop`` add
-nothing to the figures, and where time is short ``COV_SKIP='fifo_* rr_arb_*
-sync_* ram_2w1r_* ram_1r1w_short ram_1r1w_folded ram_1r1w_tiled'`` leaves out
-their 13 builds.
+The top (``sqs_eru``) holds only instances and connections and has no coverage
+points. The run took 50 minutes and 79 CPU-minutes with ``JOBS=2`` on a shared
+machine, most of it compiling the four builds of the top-level testbench (the
+one at 4,096 tags alone took 40 minutes of wall time). From the CPU time, 8
+free cores need about 13 minutes. Builds are kept in ``build/cov/build``
+between runs, so a second run recompiles only what has changed.
 
 The code that no test reached is reachable through the ports and waits for
 tests:
@@ -173,21 +177,28 @@ tests:
 unit       unreached
 ========== ===========================================================
 sqs_dmq    quiesce timer borrow from its upper half (QSC_TIMEOUT of
-           65,536 or more), quiesce timeout of a single engine reset
-           (RESET_ENGINE on a stuck engine), an AR and an AW with one
-           new ID in the same cycle on one tap
-sqs_evt    DECERR on a read response, abort output held by the table
-sqs_rst    controller-fatal event while disabled and in the enabling
-           cycle, abrupt shutdown during a normal shutdown
-sqs_tdn    command taken during a controller reset, op codes without a
-           command (NOP, QUEUE_FAULT, 8 to 15), decisions that wait for
-           the queue-control output, a slot, the reset unit or their
-           turn, queue fault whose pending bit was cleared
+           65,536 or more), an AR and an AW with one new ID in the same
+           cycle on one tap
+sqs_evt    abort output held by the table
+sqs_rst    controller-fatal event taken in the enabling cycle
+sqs_tdn    decisions that wait for the queue-control output, a slot, the
+           reset unit or their turn, queue fault whose pending bit was
+           cleared
 ========== ===========================================================
 
 Cover points
 ------------
 
-The runner counts every ``cover property`` and covergroup bin that Verilator
-reports, and lists those not hit, without failing the target. At present
-neither testbench holds any.
+The runner reads every covergroup bin and ``cover property`` from the merged
+data, leaving out ignore and illegal bins. A bin is named by its covergroup,
+point and bin (``cg_fw_result.x_op_result.abort_x_ok``), and bins of the same
+name from different builds are added. The summary gives, per cover point, the
+bins hit, the bins counted and the bins excluded, then the total, the bins not
+hit and the exclusions with their reasons.
+
+Cover bins that no test can hit are excluded in ``dv/cov/excluded_bins.txt``,
+one per line, the bin's name (``*`` and ``?`` allowed) followed by its reason.
+An exclusion without a reason, one that matches no bin and one whose bin was
+hit each fail the target, as does a run whose data holds no cover point.
+Verilator returns 0 from ``get_coverage()``, so no figure is taken from the
+testbench itself.

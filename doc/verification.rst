@@ -1,0 +1,215 @@
+Verification
+============
+
+The block is verified by simulation of the whole of ``sqs_eru`` in a
+class-based testbench, with neighbor models on every port and a
+transaction-level reference model that checks every output, and by a unit
+testbench of the in-flight table. Every test of the test list runs in the
+project simulator and in Verilator, with the same seeds and the same checks.
+The testbenches are described in their own documents in ``dv/tb`` and
+``dv/tag``, and the measurement of line and branch coverage in
+`Coverage <coverage.rst>`_.
+
+Test plan
+---------
+
+The test plan is a set of cover points. Each is a covergroup of the
+testbench, placed in ``dv/cov`` and bound into the unit it watches, so that the
+RTL holds none of them. A point is sampled at the ports of the block where the
+event can be seen there, and otherwise at the named signals of the unit
+(stage 2 of the in-flight table for tag phases, the walk cursors for fix-ups,
+the controller state register for reset sources). The bins are counted from
+Verilator's coverage data by ``make coverage``, which fails when a bin is
+neither hit nor excluded. Every exclusion is a line of
+``dv/cov/excluded_bins.txt`` with its reason.
+
+================== ====================== ===========================================
+file               bound into             covergroups
+================== ====================== ===========================================
+``sqs_cov_eru.sv`` ``sqs_eru``            ``cg_corner``, ``cg_collision``,
+                                          ``cg_fw_result``, ``cg_reset_state``,
+                                          ``cg_reset_work``, ``cg_sq_state``,
+                                          ``cg_cq_state``, ``cg_qsc_timeout``,
+                                          ``cg_sizes``
+``sqs_cov_evt.sv`` ``sqs_evt``            ``cg_event_action``
+``sqs_cov_tag.sv`` ``sqs_tag``            ``cg_tag_phase``, ``cg_tag_same``,
+                                          ``cg_tag_collision``, ``cg_walk_fixup``
+================== ====================== ===========================================
+
+The top-level testbench binds all three files and the in-flight table's
+testbench binds ``sqs_cov_tag.sv``, so the table's bins are hit by either.
+
+Corner cases
+~~~~~~~~~~~~
+
+``cg_corner`` holds one bin for each corner case of the requirements. A delete
+ends only when every burst of the SQ has ended, so no read data of the old
+epoch can return once the SQ is created again. What still arrives for the old
+epoch then are the command processor's descriptors and completion requests,
+which the last bin counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - bin
+     - hit when
+     - test
+   * - ``delete_during_half_fetch``
+     - the FENCE of a delete is taken while a read of that SQ is outstanding
+       on the fetch tap
+     - ``eru_delete_half_fetch``
+   * - ``abort_mid_burst``
+     - a release with cause ABORT_REQ ends a tag whose cancel was taken while
+       one of its bursts was open (AR to RLAST, AW to WLAST)
+     - ``eru_abort_mid_burst``
+   * - ``cc_en_clear_during_delete``
+     - CC.EN falls while a delete slot runs
+     - ``eru_reset_during_delete``
+   * - ``cqp_slverr_in_normal_shutdown``
+     - a B with SLVERR is taken on the CQ post tap in SHN_WAIT before silent
+       mode
+     - ``eru_cqp_error_shutdown``
+   * - ``recreate_with_old_epoch_requests``
+     - a descriptor or completion request with an earlier epoch is taken for
+       an I/O SQ that is active again under a newer one
+     - ``eru_recreate_stale``
+
+Collisions
+~~~~~~~~~~
+
+Every row of the table of requests that meet, in the interface
+specification, has a bin. The rows of the in-flight table are sampled in
+``sqs_tag`` and the others at the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 36 26
+
+   * - collision
+     - bins
+     - test
+   * - insert and unlink on one queue in one cycle, also of the tail
+     - ``cg_tag_collision``: ``insert_unlink_one_queue``,
+       ``insert_unlink_tail``
+     - ``tag_tail_unlink``
+   * - two operations on one tag on consecutive cycles
+     - ``cg_tag_same``: each pair of lane operations
+     - ``tag_pairs``
+   * - completion request and abort of one tag
+     - ``cg_tag_collision``: ``completion_then_abort``,
+       ``abort_then_completion``
+     - ``tag_pairs``, ``review_abort_race``
+   * - done report with ``err`` and a completion request
+     - ``cg_tag_collision``: ``done_err_then_completion``
+     - ``review_slverr_last``
+   * - descriptor for an ABORTING or freed tag, or with an old generation
+     - ``cg_tag_collision``: ``desc_aborting``, ``desc_freed``,
+       ``desc_old_generation``
+     - ``review_stale_gen``, ``eru_abort_mid_burst``
+   * - insert on a draining SQ before its fence acknowledge
+     - ``cg_collision``: ``insert_before_fence_ack``
+     - ``eru_delete_half_fetch``
+   * - insert after the fence acknowledge
+     - ``cg_collision``: ``insert_after_fence_ack``
+     - ``review_insert_fenced``
+   * - request with an old epoch
+     - ``cg_tag_collision``: ``desc_old_epoch``, ``completion_old_epoch``;
+       ``cg_collision``: ``insert_old_epoch``
+     - ``review_stale_epoch``, ``eru_stale_insert``
+   * - unlink of the tag a walk visits next
+     - ``cg_walk_fixup`` (below)
+     - ``tag_walk_cursor``
+   * - flushed report on a RETIRING tag
+     - ``cg_tag_collision``: ``flushed_on_retiring``
+     - ``tag_random``
+   * - two firmware commands on one queue
+     - ``cg_collision``: ``commands_on_one_queue``
+     - ``eru_fw_results``
+   * - delete while the table is full and the fetch engine waits for a tag
+     - ``cg_collision``: ``delete_with_table_full``
+     - ``eru_full_table_delete``
+   * - controller reset during a delete, abort, engine reset or shutdown
+     - ``cg_collision``: ``reset_during_delete``, ``reset_during_abort``,
+       ``reset_during_engine_reset``, ``reset_during_shutdown``
+     - ``eru_reset_matrix_*``
+   * - controller reset while the fetch engine waits for a tag
+     - ``cg_collision``: ``reset_while_insert_waits``
+     - ``eru_full_table_reset``
+   * - fatal event during a normal shutdown
+     - ``cg_collision``: ``fatal_in_normal_shutdown``
+     - ``eru_reset_matrix_fatal``
+   * - CC.EN set while a reset sequence runs
+     - ``cg_collision``: ``enable_during_reset``
+     - ``eru_reset_matrix_cc_en``
+   * - two host events during one reset sequence
+     - ``cg_collision``: ``second_host_event``
+     - ``eru_reset_matrix_nssr``
+   * - a cancel for a tag that has been freed and reused
+     - ``cg_collision``: ``cancel_of_reused_tag``
+     - ``eru_cancel_reuse``
+   * - AXI error on a burst of a RETIRING tag freed before the event acts
+     - ``cg_tag_collision``: ``done_err_on_retiring``
+     - ``review_slverr_last``
+
+Firmware commands
+~~~~~~~~~~~~~~~~~
+
+``cg_fw_result`` crosses the op of every done entry (NOP, the six commands,
+QUEUE_FAULT and the undefined codes 8 to 15) with its result, sampled where
+the entry enters the done FIFO. The 17 pairs that the firmware command table
+rules out are excluded. ``eru_fw_results`` reaches every other pair, FLUSHED
+included, by queueing one command of each op behind an engine reset that
+waits for a stalled engine and then clearing CC.EN.
+
+Events
+~~~~~~
+
+``cg_event_action`` crosses the class of every event with its action, taken
+from the severity after promotion (log only, abort of the command, queue
+fault, controller-fatal), where the event is classified in ``sqs_evt``. The
+pairs that promotion rules out are excluded: a tap error never aborts a command
+by itself, events without a tag or SQ cannot be command or queue events, an
+event of a tag has no SQ, and QSC_TIMEOUT and LOST_ACTION are always fatal.
+Tap errors on the fetch engine become queue faults in ``eru_fetch_errors``,
+and ``eru_lost_action`` loses an action by stopping every cancel port while a
+delete fills the cancel buffers and the engines report errors.
+
+Reset sources
+~~~~~~~~~~~~~
+
+``cg_reset_state`` crosses each reset source with the controller state in
+which it arrives: CC.EN falling, an NSSR write, an FLR request after its
+synchronizer, a normal and an abrupt shutdown request, a controller-fatal
+event, and ``i_rst_n`` falling. ``cg_reset_work`` crosses the same sources with
+the work in progress: a teardown slot running DELETE_SQ, one running ABORT,
+and RESET_ENGINE between its request and its end. Both are hit by the seven
+``eru_reset_matrix_*`` tests, one per source, which bring the block into each
+state under traffic and fire their source there. ENABLING lasts one cycle, so
+a source that is not a host write is fired at six distances from the enabling
+write.
+
+In-flight table
+~~~~~~~~~~~~~~~
+
+``cg_tag_phase`` crosses each main-lane operation (descriptor, done report,
+flushed done report, completion request, abort, walk step) with the phase of
+the record it meets in stage 2, or ``stale`` when the tag is free or its
+generation differs. ``cg_tag_same`` crosses the kinds of two operations on one
+tag in consecutive cycles, which the forwarding must order. ``cg_walk_fixup``
+counts the fix-ups of the walk cursors: a cursor moved to the successor of its
+unlinked tag, a walk ended by the unlink of its tail, a walk started on a head
+unlinked in the same cycle, a step dropped because stage 2 unlinks the tag that
+it reads in stage 1, and a tail moved by an insert or an unlink while a walk
+runs.
+
+Queues, quiesce and sizes
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cg_sq_state`` and ``cg_cq_state`` count every legal change of an SQ and a
+CQ context, the admin queue apart. ``cg_qsc_timeout`` counts a quiesce timeout
+in each stage of the ordered reset (fetch, read engines, write engines, CQ
+post, MSI-X) and in a single-engine reset of a read and a write engine, all
+hit by ``eru_quiesce_stages``. ``cg_sizes`` counts the sizes of each build of
+the top-level testbench, so its bins are hit only when ``make coverage`` runs
+the tests at 64 and 4,096 tags, 1 and 128 queues and 1 and 8 engines.
