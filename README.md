@@ -63,7 +63,7 @@ make lint      # Verilator -Wall and slang on every shipped build
 make test      # every test of dv/tests.list; SEED, NUM_TAGS, NUM_IOQ, NUM_DMA
 make elab      # no latch, loop, undriven or multiply driven net
 make synth     # ASAP7 synthesis at 1.875 ns
-make formal    # proofs of the in-flight table at 4 tags and 2 queues
+make formal    # proofs at 4 tags, 2 queues and 1 engine per direction
 make targets   # only the tests that measure the figures of dv/targets.list
 make mutants   # the deliberate one-line faults of dv/mutants/mutants.tsv
 ```
@@ -110,8 +110,8 @@ that takes one completion per cycle.
 | target | test | requirement | measured |
 | --- | --- | --- | --- |
 | CSTS.RDY falls after CC.EN falls, 1,024 commands and 32 bursts per engine in flight | `eru_target_reset` | 3,000 cycles | 2,232 cycles |
-| Delete I/O SQ with 256 live tags, from the later of fence acknowledge and last burst end, bursts in flight | `eru_target_delete` | 600 cycles | 10 cycles |
-| the same with no bursts in flight | `eru_target_delete` | 600 cycles | 398 cycles |
+| Delete I/O SQ with 256 live tags, from the later of fence acknowledge and last burst end, bursts in flight | `eru_target_delete` | 600 cycles | 8 cycles |
+| the same with no bursts in flight | `eru_target_delete` | 600 cycles | 390 cycles |
 | completions of 56 queues while 8 are deleted and recreated, against a baseline, 200,000 cycles | `eru_target_isolation` | within 3% | -0.0% |
 | CSTS.CFS and `o_gfence` after a fatal SLVERR or DECERR on a tap, worst case of each kind of engine | `eru_fatal_fence` | 8 cycles | 3 cycles for every kind |
 | inserts and unlinks of the in-flight table, one queue, 3,000 cycles after a warm-up of 64 | `tag_throughput`, `tag_throughput_1024` | 1 each per cycle | 1.000 each per cycle, both in every cycle |
@@ -123,7 +123,7 @@ completion taken on `o_cqe`, is measured in both runs:
 | run | mean | 99th percentile |
 | --- | --- | --- |
 | baseline | 297.1 cycles | 954 cycles |
-| 8 queues deleted and recreated | 284.9 cycles | 783 cycles |
+| 8 queues deleted and recreated | 285.3 cycles | 767 cycles |
 
 Synthesis on ASAP7 (slow corner, 1.875 ns), measured by `make synth` on the
 RTL of this release:
@@ -137,10 +137,16 @@ The other shipped sizes were measured on an earlier revision of the RTL and
 are in [syn/README.rst](syn/README.rst). Synthesis trades spare time for area,
 so a met clock shows a small slack.
 
-`make formal` proves, unbounded by k-induction at 4 tags, 2 queues and 2 data
-engines, that the in-flight table keeps its per-queue lists consistent, ends
-every command exactly once, never frees a tag with bursts in flight and walks
-each list without skipping or repeating a tag ([formal/README.rst](formal/README.rst)).
+`make formal` proves at 4 tags, 2 queues and 1 engine per direction that the
+in-flight table keeps its per-queue lists consistent, ends every command
+exactly once, never frees a tag with bursts in flight and walks each list
+without skipping or repeating a tag; that engines are reset strictly in stage
+order, never with a burst on their tap, also when a controller reset takes
+over a single-engine reset; that every firmware command gets exactly one done
+entry, at the latest 12 cycles into a controller reset, and no slot runs two
+walks; and that the firmware FIFOs lose, duplicate and reorder nothing. Every
+proof is unbounded ([formal/README.rst](formal/README.rst)). The properties of
+the last three also run as assertions in every top-level test.
 
 `make mutants` applies each of the 30 deliberate one-line faults of
 `dv/mutants/mutants.tsv` to a copy of the tree: 24 are caught by their tests,
