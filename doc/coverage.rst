@@ -140,9 +140,11 @@ test list of that time (125 tests in 26 builds). ``eru_quiesce_stages``, which
 failed there on too short a timeout, and the tests added after it
 (``eru_fetch_errors``, ``eru_stale_insert`` and the known issue
 ``eru_lost_action``) were run on the default sizes with the same runner, and
-the passing ones were merged in with ``verilator_coverage``. The cover points were
-measured before the definitions of the recreate corner and the dropped walk
-step were corrected, so those two bins are counted as not hit.
+the passing ones were merged in with ``verilator_coverage``. The run was made
+on the RTL before the in-flight table's decision stage and the teardown head
+were moved to files of their own (``sqs_tag_decide.sv``, ``sqs_tdn_head.sv``),
+and before the definitions of the recreate corner and the dropped walk step
+were corrected, so those two bins are counted as not hit.
 
 ========== ===================== =====================
 unit       lines                 branches
