@@ -163,7 +163,8 @@ total      99.8 % (2177 of 2181) 98.8 % (750 of 759)
 Of the 357 cover bins, 35 are excluded and 318 of the other 322 are hit. The
 bins not hit are ``lost_action`` and its cross with ``fatal``, because
 ``eru_lost_action`` fails in Verilator, and the two bins whose definitions
-changed.
+changed. With the new definitions ``eru_recreate_stale`` and
+``tag_walk_cursor`` hit both in Verilator, so 320 of 322 bins are reached.
 
 The top (``sqs_eru``) holds only instances and connections and has no coverage
 points. The run took 50 minutes and 79 CPU-minutes with ``JOBS=2`` on a shared
