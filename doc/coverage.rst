@@ -135,43 +135,35 @@ file                   code                    reason
 Results
 -------
 
-The figures below were measured at seed 1 by ``make coverage`` over the whole
-test list of that time (125 tests in 26 builds). ``eru_quiesce_stages``, which
-failed there on too short a timeout, and the tests added after it
-(``eru_fetch_errors``, ``eru_stale_insert`` and the known issue
-``eru_lost_action``) were run on the default sizes with the same runner, and
-the passing ones were merged in with ``verilator_coverage``. The run was made
-on the RTL before the in-flight table's decision stage and the teardown head
-were moved to files of their own (``sqs_tag_decide.sv``, ``sqs_tdn_head.sv``),
-and before the definitions of the recreate corner and the dropped walk step
-were corrected, so those two bins are counted as not hit.
+The figures below were measured at seed 1 by ``make coverage JOBS=2`` over
+the whole test list (147 tests in 28 builds).
 
 ========== ===================== =====================
 unit       lines                 branches
 ========== ===================== =====================
-sqs_tag    100.0 % (533 of 533)  100.0 % (177 of 177)
+sqs_tag    100.0 % (532 of 532)  100.0 % (175 of 175)
 sqs_qctx   100.0 % (127 of 127)  100.0 % (38 of 38)
-sqs_tdn    99.5 % (378 of 380)   97.2 % (172 of 177)
+sqs_tdn    99.5 % (376 of 378)   97.6 % (166 of 170)
 sqs_dmq    99.3 % (272 of 274)   97.5 % (77 of 79)
 sqs_rst    100.0 % (234 of 234)  98.8 % (83 of 84)
 sqs_evt    100.0 % (374 of 374)  98.9 % (87 of 88)
 sqs_csr    100.0 % (136 of 136)  100.0 % (63 of 63)
-common     100.0 % (123 of 123)  100.0 % (53 of 53)
-total      99.8 % (2177 of 2181) 98.8 % (750 of 759)
+common     100.0 % (127 of 127)  100.0 % (53 of 53)
+total      99.8 % (2178 of 2182) 98.9 % (742 of 750)
 ========== ===================== =====================
 
-Of the 357 cover bins, 35 are excluded and 318 of the other 322 are hit. The
-bins not hit are ``lost_action`` and its cross with ``fatal``, because
-``eru_lost_action`` fails in Verilator, and the two bins whose definitions
-changed. With the new definitions ``eru_recreate_stale`` and
-``tag_walk_cursor`` hit both in Verilator, so 320 of 322 bins are reached.
+Of the 357 cover bins, 35 are excluded and 320 of the other 322 are hit. The
+two not hit are ``lost_action`` and its cross with ``fatal``, because
+``eru_lost_action``, a known issue, fails in Verilator. Two tests failed in
+that run, ``eru_lost_action`` and ``review2_takeover_abrupt``, which pass in
+the project simulator, so the target failed.
 
 The top (``sqs_eru``) holds only instances and connections and has no coverage
-points. The run took 50 minutes and 79 CPU-minutes with ``JOBS=2`` on a shared
-machine, most of it compiling the four builds of the top-level testbench (the
-one at 4,096 tags alone took 40 minutes of wall time). From the CPU time, 8
-free cores need about 13 minutes. Builds are kept in ``build/cov/build``
-between runs, so a second run recompiles only what has changed.
+points. The run took 18 minutes and 80 CPU-minutes with ``JOBS=2`` on a shared
+machine, most of it compiling the four builds of the top-level testbench. From
+the CPU time, 8 free cores need about 12 minutes. Builds are kept in
+``build/cov/build`` between runs, so a second run recompiles only what has
+changed.
 
 The code that no test reached is reachable through the ports and waits for
 tests:
@@ -184,9 +176,8 @@ sqs_dmq    quiesce timer borrow from its upper half (QSC_TIMEOUT of
            cycle on one tap
 sqs_evt    abort output held by the table
 sqs_rst    controller-fatal event taken in the enabling cycle
-sqs_tdn    decisions that wait for the queue-control output, a slot, the
-           reset unit or their turn, queue fault whose pending bit was
-           cleared
+sqs_tdn    decisions that wait for the queue-control output, a slot or
+           their turn, queue fault whose pending bit was cleared
 ========== ===========================================================
 
 Cover points
