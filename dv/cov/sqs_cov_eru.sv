@@ -77,7 +77,7 @@ module sqs_cov_eru
     input logic                          fwdone_take,
     input fw_op_e                        fwdone_op,
     input fw_result_e                    fwdone_result,
-    input logic   [NUM_SLOTS-1:0][3:0]   slot_state,
+    input logic   [NUM_SLOTS-1:0][2:0]   slot_state,
     input fw_op_e [NUM_SLOTS-1:0]        slot_op,
     input logic   [NUM_SLOTS-1:0][QID_W-1:0] slot_sqid,
     input logic                          engine_reset_busy,
@@ -87,7 +87,7 @@ module sqs_cov_eru
     input logic [ENG_W-1:0] qsc_timeout_eng
 );
 
-  localparam logic [3:0] SLOT_IDLE = 4'd0;
+  localparam logic [2:0] SLOT_IDLE = 3'd0;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int NUM_STATE = 7;
 

@@ -66,7 +66,7 @@ bind sqs_eru sqs_cov_eru u_cov_eru (
                         u_tdn.g_slot[1].u_slot.op_r, u_tdn.g_slot[0].u_slot.op_r}),
     .slot_sqid        ({u_tdn.g_slot[3].u_slot.sqid_r, u_tdn.g_slot[2].u_slot.sqid_r,
                         u_tdn.g_slot[1].u_slot.sqid_r, u_tdn.g_slot[0].u_slot.sqid_r}),
-    .engine_reset_busy(u_tdn.head_state_r == 4'd7 || u_tdn.head_state_r == 4'd8),
+    .engine_reset_busy(u_tdn.u_head.state_r == 4'd7 || u_tdn.u_head.state_r == 4'd8),
     .qsc_timeout      (evt_qsc_timeout_valid),
     .qsc_timeout_eng  (evt_qsc_timeout_eng)
 );
