@@ -35,6 +35,12 @@ class sqs_reset_order;
   bit own_done[NUM_ENG];
   bit stage_done[NUM_STAGES];
 
+  // QSC_TIMEOUT as firmware last wrote it, and the start of each stage's drain wait
+  // and reset wait, after which a stage counts as reported
+  longint qsc_timeout;
+  longint stage_open[NUM_STAGES];
+  longint stage_reset_at[NUM_STAGES];
+
   int sequences;
   int abandoned_resets;
   int held_resets;
@@ -60,6 +66,7 @@ class sqs_reset_order;
     prev_flr = 1'b0;
     prev_cfs = 1'b0;
     prev_par = '0;
+    qsc_timeout = 32'h0000_4000;
     parity_at = -1;
     event_at = -1;
     for (int e = 0; e < NUM_ENG; e++) begin
@@ -114,7 +121,10 @@ class sqs_reset_order;
     end
     foreach (stage_done[s]) begin
       stage_done[s] = 1'b0;
+      stage_open[s] = -1;
+      stage_reset_at[s] = -1;
     end
+    stage_open[0] = now;
     sqs_tb_log::note($sformatf("reset order: sequence started by %s", why));
   endfunction
 
@@ -165,6 +175,10 @@ class sqs_reset_order;
     if (vif.o_csts_cfs && !prev_cfs && !seq_on) begin
       capture(1'b1);
       start_hold(1, "controller-fatal state");
+    end
+    if (vif.i_apb_psel && vif.i_apb_penable && vif.o_apb_pready && vif.i_apb_pwrite
+        && vif.i_apb_paddr == 12'h084 && vif.i_apb_pstrb == 4'hf) begin
+      qsc_timeout = vif.i_apb_pwdata;
     end
     if ((vif.i_par_err & ~prev_par) != '0) begin
       parity_at = now;
@@ -246,6 +260,9 @@ class sqs_reset_order;
           sqs_tb_log::error($sformatf("engine %0d reset twice in one controller reset", e));
         end
         own_reset[e] = 1'b1;
+        if (stage_reset_at[stage] < 0) begin
+          stage_reset_at[stage] = now;
+        end
       end
     end
     if (!erst) begin
@@ -261,15 +278,29 @@ class sqs_reset_order;
     end
   endfunction
 
+  function bit overdue(longint start);
+    return start >= 0 && now - start + 4 >= qsc_timeout;
+  endfunction
+
+  // A wait of a stage that outlasts QSC_TIMEOUT lets the sequence go on: after a
+  // drain timeout an engine that could take no reset request (quiesce request low
+  // or reset done high) is passed over, and after a reset timeout the stage counts.
   function void sequence_end();
     for (int s = 0; s < NUM_STAGES; s++) begin
-      bit all = 1'b1;
+      bit all = stage_open[s] >= 0;
       for (int e = 0; e < NUM_ENG; e++) begin
-        if (stage_of(e) == s && !own_done[e]) begin
+        if (stage_of(e) != s) begin
+          continue;
+        end
+        if (own_reset[e] ? !own_done[e] :
+            !overdue(stage_open[s]) || vif.o_qsc_req[e] && !vif.i_erst_done[e]) begin
           all = 1'b0;
         end
       end
-      stage_done[s] = all;
+      stage_done[s] = all || overdue(stage_reset_at[s]);
+      if (stage_done[s] && s + 1 < NUM_STAGES && stage_open[s+1] < 0) begin
+        stage_open[s+1] = now;
+      end
     end
     if (stage_done[NUM_STAGES-1] && vif.o_qsc_req == '0 && vif.o_erst_req == '0) begin
       for (int s = 0; s < NUM_STAGES; s++) begin
