@@ -136,7 +136,8 @@ Results
 -------
 
 The figures below were measured at seed 1 by ``make coverage JOBS=2`` over
-the whole test list (147 tests in 28 builds).
+the whole test list (147 tests in 28 builds). Later edits of ``sqs_qctx.sv``
+and ``sqs_tdn_qf.sv`` and the three ``eru_settle_*`` tests are not in them.
 
 ========== ===================== =====================
 unit       lines                 branches
