@@ -787,6 +787,7 @@ package sqs_ref_pkg;
     bit fatal_seen;
     bit fatal_maybe;
     longint fatal_maybe_cycle;
+    int err_pend_tag[NUM_DE];
     bit silent;
     longint silent_cycle;
     int reset_engines[int];
@@ -905,6 +906,7 @@ package sqs_ref_pkg;
       fatal_seen = 0;
       fatal_maybe = 0;
       fatal_maybe_cycle = -1000;
+      foreach (err_pend_tag[d]) err_pend_tag[d] = -1;
       flr_drop_cycle = -1000;
       silent = 0;
       reset_engines.delete();
@@ -1287,8 +1289,12 @@ package sqs_ref_pkg;
     endfunction
 
     function void done_entry(int ticket, int op, int result, int qid);
+      bit pushed = 0;
       note($sformatf("done entry ticket %0d op %0d result %0d qid %0d", ticket, op, result, qid));
-      if (op == OP_QUEUE_FAULT) begin
+      // a QUEUE_FAULT that firmware pushed itself ends with its own ticket
+      foreach (fw_wait[i]) if (fw_wait[i].ticket == ticket && fw_wait[i].op == op) pushed = 1;
+      foreach (fw_q[i]) if (fw_q[i].ticket == ticket && fw_q[i].op == op) pushed = 1;
+      if (op == OP_QUEUE_FAULT && !pushed) begin
         sqs_ref_doom td = (qid <= NUM_IOQ) ? teardown_of(qid) : null;
         if (td != null && td.kind == DOOM_FAULT) end_teardown(td, "queue fault done");
         else if (qid <= NUM_IOQ && fault_entries_maybe[qid] > 0) fault_entries_maybe[qid]--;
@@ -1379,8 +1385,9 @@ package sqs_ref_pkg;
                       op == QCTL_ENABLE ? "ENABLE" : "FENCE", qid, epoch));
     endfunction
 
+    // an ENABLE queued before a controller reset may still leave with the epoch it was queued with
     function void check_enable_epoch(int qid, int epoch, int expected);
-      if (epoch == sq_epoch[qid]) begin
+      if (epoch == sq_epoch[qid] || epoch == expected) begin
         sq_epoch_alt[qid] = -1;
         return;
       end
@@ -1870,9 +1877,15 @@ package sqs_ref_pkg;
           proto_event(op, EV_PROTO_DONE, 0);
       end
 
+      // An engine's error abort waits while a cancel buffer is full, and a second error
+      // report of that engine for another tag then loses an action. The model does not
+      // see the buffers, so it allows the fatal event until the first abort shows.
       if (err && !op.lenient && op.owner != null) begin
-        if (sev(EV_DONE_ERR) == SEV_COMMAND) add_event_abort(op);
-        else if (sev(EV_DONE_ERR) != SEV_LOG) maybe_fatal("DONE_ERR");
+        if (sev(EV_DONE_ERR) == SEV_COMMAND) begin
+          if (err_pend_tag[d] >= 0 && err_pend_tag[d] != tag) maybe_fatal("LOST_ACTION");
+          err_pend_tag[d] = tag;
+          add_event_abort(op);
+        end else if (sev(EV_DONE_ERR) != SEV_LOG) maybe_fatal("DONE_ERR");
       end
     endfunction
 
@@ -2022,6 +2035,7 @@ package sqs_ref_pkg;
 
     function void rel(int tag, int gen, int cause);
       sqs_ref_cmd cands[$];
+      foreach (err_pend_tag[d]) if (err_pend_tag[d] == tag) err_pend_tag[d] = -1;
       same_tag(tag, gen, cands);
       foreach (cands[i]) begin
         sqs_ref_cmd c = cands[i];
@@ -2044,6 +2058,7 @@ package sqs_ref_pkg;
 
     function void cancel(int d, int tag, int gen);
       sqs_ref_cmd cands[$];
+      foreach (err_pend_tag[e]) if (err_pend_tag[e] == tag) err_pend_tag[e] = -1;
       same_tag(tag, gen, cands);
       foreach (cands[i]) begin
         sqs_ref_cmd c = cands[i];
@@ -2065,7 +2080,12 @@ package sqs_ref_pkg;
           cc = data;
           if (old_en && !data[0]) start_seq(0, 0, "CC.EN cleared");
           else if (!old_en && data[0]) begin
-            if (seq_on) seq_en_after = 1;
+            if (flr_racing() && !ready) begin
+              // the block may still enable, with the epoch from before the reset, while
+              // the FLR passes its synchronizer
+              qctl_exp.push_back('{QCTL_ENABLE, 0, (sq_epoch[0] + 15) % 16, 1});
+              seq_en_after = 1;
+            end else if (seq_on) seq_en_after = 1;
             else start_enable();
           end else if (data[0] && !seq_on) begin
             if (data[15:14] == 2'b01 && ready && shn == 0) start_shn(1);
@@ -2097,6 +2117,12 @@ package sqs_ref_pkg;
       sq_cqid[0] = 0;
       sq_fenced[0] = 0;
       sq_change[0] = now;
+      // an ENABLE of an earlier enable that a controller reset flushed never comes
+      for (int i = qctl_exp.size() - 1; i >= 0; i--) begin
+        if (qctl_exp[i].optional && qctl_exp[i].op == QCTL_ENABLE && qctl_exp[i].qid == 0) begin
+          qctl_exp.delete(i);
+        end
+      end
       qctl_exp.push_back('{QCTL_ENABLE, 0, sq_epoch[0], 0});
       note("enable");
     endfunction
@@ -2225,7 +2251,7 @@ package sqs_ref_pkg;
       // global fence
       if (lv.gfence && !p.gfence && !(seq_on || shn != 0 || fatal_maybe || fatal_definite || qsc_overdue(lv)))
         error("o_gfence rose with no shutdown, reset or fatal event");
-      if (!lv.gfence && p.gfence && !(en_pending || ready))
+      if (!lv.gfence && p.gfence && !(en_pending || ready || flr_racing()))
         error("o_gfence fell although the controller was not enabled");
 
       // enable
@@ -2241,7 +2267,7 @@ package sqs_ref_pkg;
           ready = lv.rdy;
           adm_known = lv.rdy;
         end
-      end else if (lv.rdy && !p.rdy) begin
+      end else if (lv.rdy && !p.rdy && !flr_racing()) begin
         error("CSTS.RDY rose without CC.EN being set");
         ready = 1;
       end
@@ -2341,6 +2367,12 @@ package sqs_ref_pkg;
       if (!lv.flr_req && p.flr_req) flr_drop_cycle = now;
 
       last = lv;
+    endfunction
+
+    // An FLR reaches the block through its synchronizer, so an enable written just
+    // before the request may still finish in the first cycles of the sequence.
+    function bit flr_racing();
+      return seq_on && seq_flr && now - seq_cycle <= seq_slack;
     endfunction
 
     // A RESET_ENGINE whose engine has not lowered every handshake level since the command
