@@ -15,3 +15,4 @@ tb_top.sv
 ../../formal/sqs_dmq_bind.sv
 ../../formal/sqs_tdn_props.sv
 ../../formal/sqs_tdn_bind.sv
+-F ../cov/cov_eru.f

@@ -12,6 +12,7 @@ package sqs_directed_tests_pkg;
   `include "sqs_test_events.svh"
   `include "sqs_test_registers.svh"
   `include "sqs_test_recovery.svh"
+  `include "sqs_test_coverage.svh"
   `include "sqs_test_erst.svh"
   `include "sqs_test_review2.svh"
   `include "sqs_test_settle.svh"
@@ -35,6 +36,9 @@ package sqs_directed_tests_pkg;
     end
     if (test == null) begin
       test = create_review2_test(name);
+    end
+    if (test == null) begin
+      test = create_coverage_test(name);
     end
     if (test == null) begin
       test = create_settle_test(name);
