@@ -40,6 +40,13 @@ read_rtl {*}$rtl_options {*}[list_files $::env(SYNTH_LIST)]
 
 set_design_rules -same_polarity
 
+# Units are optimized across their borders, and each cell is then placed in
+# a unit, so that the flat netlist names every cell by its unit.
+set by_unit [expr {[info exists ::env(SYNTH_BY_UNIT)] && $::env(SYNTH_BY_UNIT) ne ""}]
+if {$by_unit} {
+  set_keep_hierarchy -all -across
+}
+
 # Count the load of wide fan-outs to register and macro pins, which the
 # default estimate leaves to layout; the netlist itself stays unbuffered.
 set_layout_estimate -figures {pin_trees 4}
@@ -52,11 +59,15 @@ if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
 } else {
   synthesize
 }
-write_netlist $out/$top.v
+if {$by_unit} {
+  write_netlist -flat -paths $out/$top.v
+} else {
+  write_netlist $out/$top.v
+}
 
 # reports
 report_results > $out/results.rpt
-report_cell_usage > $out/cells.rpt
+report_cell_usage -flat > $out/cells.rpt
 report_memories > $out/memories.rpt
 report_checks -path_count 20000 -format end > $out/endpoints.rpt
 report_checks -path_count 5 > $out/paths.rpt

@@ -31,8 +31,9 @@ def number(text, source):
 
 
 def unit_of(endpoint):
-    cell = endpoint.split("/", 1)[0]
-    return cell.split(".", 1)[0] if "." in cell else "(top)"
+    cell = endpoint.rsplit("/", 1)[0]
+    parts = re.split(r"[./]", cell, maxsplit=1)
+    return parts[0] if len(parts) > 1 else "(top)"
 
 
 def estimate_slack(note):
@@ -42,6 +43,33 @@ def estimate_slack(note):
         raise Missing(f"synth.log: FLOW-040 gives no slack: {note!r}")
     period, verdict, amount = float(match.group(1)), match.group(2), float(match.group(3))
     return period, amount if verdict == "met with" else -amount
+
+
+# Cells of the flat netlist are grouped by the first part of their instance
+# name, and the sums must give the totals of the results report.
+def unit_usage(folder, usage, cells, registers, area):
+    per_cell = {}
+    for match in re.finditer(r"^\s*(\d+)\s+([\d.]+)\s+(\S+)\s*$", usage, re.MULTILINE):
+        if match.group(3) != "cells":
+            per_cell[match.group(3)] = float(match.group(2)) / int(match.group(1))
+    netlists = [name for name in os.listdir(folder) if name.endswith(".v")]
+    if len(netlists) != 1:
+        raise Missing(f"{folder}: expected one netlist, found {len(netlists)}")
+    netlist = read(folder, netlists[0])
+    units = {}
+    for match in re.finditer(r"^\s*(\S+)\s+\\?(\S+)\s*\(", netlist, re.MULTILINE):
+        cell, name = match.group(1), match.group(2)
+        if cell not in per_cell:
+            continue
+        parts = re.split(r"[./]", name, maxsplit=1)
+        unit = parts[0] if len(parts) > 1 else "(top)"
+        count, flops, unit_area = units.get(unit, (0, 0, 0.0))
+        units[unit] = (count + 1, flops + ("DFF" in cell), unit_area + per_cell[cell])
+    total = [sum(values[index] for values in units.values()) for index in range(3)]
+    if total[0] != cells or total[1] != registers or abs(total[2] - area) > 0.01 * area:
+        raise Missing(f"{netlists[0]}: units sum to {total[0]} cells, {total[1]} registers and "
+                      f"{total[2]:.1f} um2, the results report to {cells}, {registers} and {area:.1f}")
+    return units
 
 
 def main():
@@ -77,6 +105,8 @@ def main():
             count, macro_area = (int(match.group(1)), float(match.group(2))) if match else (0, 0.0)
             macro_rows.append((macro, count, macro_area))
 
+        units = unit_usage(folder, usage, cells, registers, area)
+
         endpoints = read(folder, "endpoints.rpt")
         worst = {}
         for match in re.finditer(r"^Endpoint (\S+), slack ([-\d.]+)(?:, from (\S+))?", endpoints, re.MULTILINE):
@@ -99,6 +129,9 @@ def main():
     for macro, count, macro_area in macro_rows:
         lines.append(f"macro {macro}: {count}, area {macro_area:.1f} um2")
     lines.append(f"netlist as written, ideal clock, trees unbuffered: worst {slack:.1f} ps, total negative {tns:.1f} ps")
+    lines.append("cells, registers and area by unit:")
+    for unit, (count, flops, unit_area) in sorted(units.items(), key=lambda item: -item[1][2]):
+        lines.append(f"  {unit:<16} {count:>8} cells {flops:>7} registers {unit_area:>11.1f} um2")
     lines.append("worst path by unit, netlist as written:")
     for unit, (value, endpoint, start) in sorted(worst.items(), key=lambda item: item[1][0]):
         lines.append(f"  {unit:<16} {value:>10.1f} ps  {start} -> {endpoint}")
