@@ -48,6 +48,8 @@ SYNTH_TOP ?= sqs_eru
 SYNTH_F ?= $(RTL_F)
 SYNTH_PARAMS ?=
 SYNTH_SDC ?= syn/sqs_eru.sdc
+# cells named by unit in the netlist of the whole block; layout runs leave it off
+SYNTH_BY_UNIT ?= 1
 SYNTH_STAGES ?=
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
@@ -110,6 +112,7 @@ synth:
 	@SYNTH_TOP=$(SYNTH_TOP) SYNTH_LIST=$(SYNTH_F) SYNTH_PARAMS='$(SYNTH_PARAMS)' \
 	  SYNTH_DEFINES='$(patsubst -D%,%,$(SIZE_DEFINES))' SYNTH_LIBS='$(WC_LIBS) $(MACRO_LIBS)' \
 	  SYNTH_SDC=$(SYNTH_SDC) SYNTH_OUT=$(BUILD)/synth SYNTH_THREADS=$(JOBS) SYNTH_STAGES=$(SYNTH_STAGES) \
+	  SYNTH_BY_UNIT=$(SYNTH_BY_UNIT) \
 	  $(SYNTH_CMD) > $(BUILD)/synth/synth.log 2>&1 || { tail -20 $(BUILD)/synth/synth.log; exit 1; }
 	@$(SYNTH_REPORT) $(BUILD)/synth $(MACROS)
 
@@ -199,7 +202,7 @@ layout-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(PNR_OUT)/$*/stages
 	@set -e; set -- $$(echo $(PNR_SIZE) | tr : ' '); echo "pnr $* at $(PNR_SIZE)"; \
-	  $(MAKE) --no-print-directory synth SYNTH_TOP=$* SYNTH_SDC=$(PNR_SDC) BUILD=$(PNR_OUT)/$* \
+	  $(MAKE) --no-print-directory synth SYNTH_TOP=$* SYNTH_SDC=$(PNR_SDC) BUILD=$(PNR_OUT)/$* SYNTH_BY_UNIT= \
 	    NUM_TAGS=$$1 NUM_IOQ=$$2 NUM_DMA=$$3 JOBS=$(PNR_CORES) SYNTH_STAGES=$(PNR_OUT)/$*/stages
 	@rm -rf $(PNR_OUT)/$*/flow $(PNR_OUT)/$*/equiv $(PNR_OUT)/$*/layout.seconds $(PNR_OUT)/$*/summary.*
 	@mkdir -p $(PNR_RESULTS)
