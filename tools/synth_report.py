@@ -75,8 +75,12 @@ def unit_usage(folder, usage, cells, registers, area):
 def main():
     if len(sys.argv) < 2:
         sys.exit("usage: synth_report.py FOLDER [MACRO ..]")
-    folder = sys.argv[1]
-    macros = sys.argv[2:]
+    by_unit = sys.argv[1] == "--by-unit"
+    arguments = sys.argv[2:] if by_unit else sys.argv[1:]
+    if not arguments:
+        sys.exit("usage: synth_report.py [--by-unit] FOLDER [MACRO ..]")
+    folder = arguments[0]
+    macros = arguments[1:]
     lines = []
     try:
         results = read(folder, "results.rpt")
@@ -129,9 +133,17 @@ def main():
     for macro, count, macro_area in macro_rows:
         lines.append(f"macro {macro}: {count}, area {macro_area:.1f} um2")
     lines.append(f"netlist as written, ideal clock, trees unbuffered: worst {slack:.1f} ps, total negative {tns:.1f} ps")
-    lines.append("cells, registers and area by unit:")
-    for unit, (count, flops, unit_area) in sorted(units.items(), key=lambda item: -item[1][2]):
-        lines.append(f"  {unit:<16} {count:>8} cells {flops:>7} registers {unit_area:>11.1f} um2")
+    # a flat netlist names its registers by unit, and its other cells only
+    # when the units were kept apart
+    if by_unit:
+        lines.append("cells, registers and area by unit:")
+        for unit, (count, flops, unit_area) in sorted(units.items(), key=lambda item: -item[1][2]):
+            lines.append(f"  {unit:<16} {count:>8} cells {flops:>7} registers {unit_area:>11.1f} um2")
+    else:
+        lines.append("registers by unit:")
+        for unit, (count, flops, unit_area) in sorted(units.items(), key=lambda item: -item[1][1]):
+            if flops:
+                lines.append(f"  {unit:<16} {flops:>7} registers")
     lines.append("worst path by unit, netlist as written:")
     for unit, (value, endpoint, start) in sorted(worst.items(), key=lambda item: item[1][0]):
         lines.append(f"  {unit:<16} {value:>10.1f} ps  {start} -> {endpoint}")
