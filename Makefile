@@ -48,8 +48,9 @@ SYNTH_TOP ?= sqs_eru
 SYNTH_F ?= $(RTL_F)
 SYNTH_PARAMS ?=
 SYNTH_SDC ?= syn/sqs_eru.sdc
-# cells named by unit in the netlist of the whole block; layout runs leave it off
-SYNTH_BY_UNIT ?= 1
+# SYNTH_BY_UNIT=1 keeps the units apart after optimizing across them, so that
+# the summary gives cells and area by unit; the timing figures come without it
+SYNTH_BY_UNIT ?=
 SYNTH_STAGES ?=
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
@@ -114,7 +115,7 @@ synth:
 	  SYNTH_SDC=$(SYNTH_SDC) SYNTH_OUT=$(BUILD)/synth SYNTH_THREADS=$(JOBS) SYNTH_STAGES=$(SYNTH_STAGES) \
 	  SYNTH_BY_UNIT=$(SYNTH_BY_UNIT) \
 	  $(SYNTH_CMD) > $(BUILD)/synth/synth.log 2>&1 || { tail -20 $(BUILD)/synth/synth.log; exit 1; }
-	@$(SYNTH_REPORT) $(BUILD)/synth $(MACROS)
+	@$(SYNTH_REPORT) $(if $(SYNTH_BY_UNIT),--by-unit) $(BUILD)/synth $(MACROS)
 
 # proofs at 4 tags, 2 queues and one engine per direction, failing on any
 # result but a pass
@@ -241,7 +242,7 @@ gls:
 	@printf '%s\n' $(abspath $(GLS_MODELS) $(GLS_NETLIST)) $(abspath rtl/model/fakeregfile_128x64.sv) \
 	  > $(BUILD)/gls/netlist.f
 	@printf '%s\n' \
-	  "gls_traffic tb $(BUILD)/gls/netlist.f,dv/tb/tb.f +TEST=traffic" \
+	  "gls_traffic tb $(BUILD)/gls/netlist.f,dv/tb/tb_core.f +TEST=traffic" \
 	  "gls_reset_x tb_gls_reset $(BUILD)/gls/netlist.f,rtl/sqs_pkg.sv,dv/gls/tb_gls_reset.sv" \
 	  > $(BUILD)/gls/gls.list
 	@SIM_RUN='$(SIM_RUN) $(SIM_GATE_OPTIONS)' python3 dv/run_tests.py --list $(BUILD)/gls/gls.list \
