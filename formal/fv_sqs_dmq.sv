@@ -34,6 +34,7 @@ module fv_sqs_dmq
     input logic i_quiesce_all,
     input logic i_resetting,
     input logic i_reset_seq,
+    input logic i_fatal,
 
     input logic            i_eng_rst_valid,
     input logic [DE_W-1:0] i_eng_rst_de,
@@ -49,6 +50,8 @@ module fv_sqs_dmq
   logic               reset_seq_done;
   logic               eng_rst_ready;
   logic               eng_rst_done;
+  logic               timeout_valid;
+  logic [  ENG_W-1:0] timeout_eng;
 
   sqs_dmq u_dmq (
       .i_clk                  (i_clk),
@@ -80,6 +83,7 @@ module fv_sqs_dmq
       .i_quiesce_all          (i_quiesce_all),
       .i_resetting            (i_resetting),
       .i_reset_seq            (i_reset_seq),
+      .i_fatal                (i_fatal),
       .o_reset_seq_done       (reset_seq_done),
       .o_all_drained          (),
       .i_eng_rst_valid        (i_eng_rst_valid),
@@ -90,8 +94,8 @@ module fv_sqs_dmq
       .i_qsc_timeout          (TIMEOUT_W'(i_qsc_timeout)),
       .o_eng_busy             (),
       .o_eng_progress         (),
-      .o_evt_qsc_timeout_valid(),
-      .o_evt_qsc_timeout_eng  (),
+      .o_evt_qsc_timeout_valid(timeout_valid),
+      .o_evt_qsc_timeout_eng  (timeout_eng),
       .o_evt_done_busy_valid  (),
       .o_evt_done_busy_de     (),
       .o_evt_done_busy_tag    (),
@@ -201,6 +205,15 @@ module fv_sqs_dmq
   // the proof reaches each phase
   c_seq_done :
   cover property (@(posedge i_clk) i_rst_n && reset_seq_done);
+  c_seq_done_drain_timeout :
+  cover property (@(posedge i_clk) i_rst_n && reset_seq_done
+      && u_dmq.u_props.drain_timeout_r != '0);
+  c_seq_done_reset_timeout :
+  cover property (@(posedge i_clk) i_rst_n && reset_seq_done
+      && u_dmq.u_props.reset_timeout_r != '0);
+  c_seq_timeout_last :
+  cover property (@(posedge i_clk) i_rst_n && i_resetting && timeout_valid
+      && timeout_eng == ENG_W'(ENG_MSIX));
   c_one_done :
   cover property (@(posedge i_clk) i_rst_n && eng_rst_done);
   c_one_then_seq :

@@ -29,6 +29,10 @@ module sqs_dmq_props
     input logic i_resetting,
     input logic i_reset_seq_done,
 
+    // timeout events
+    input logic             i_evt_qsc_timeout_valid,
+    input logic [ENG_W-1:0] i_evt_qsc_timeout_eng,
+
     // single-engine reset
     input logic i_eng_rst_valid,
     input logic i_eng_rst_ready,
@@ -36,6 +40,7 @@ module sqs_dmq_props
 );
 
   localparam int BURST_W = 16;
+  localparam int NUM_STAGES = 5;
 
   function automatic int stage_of(int e);
     if (e == ENG_FETCH) return 0;
@@ -142,11 +147,58 @@ module sqs_dmq_props
     end
   end
 
+  // A timeout event of the sequence passes its stage from the next cycle. It
+  // names an engine whose request is high after a reset timeout, which passes
+  // the whole stage, and one with no request after a drain timeout, which
+  // passes only the engines whose request has not risen. An event out of
+  // stage order passes nothing.
+  logic [NUM_STAGES-1:0] drain_timeout_r;
+  logic [NUM_STAGES-1:0] reset_timeout_r;
+  logic [   NUM_ENG-1:0] passed;
+  logic [   NUM_ENG-1:0] seq_cleared;
+  logic                  timeout_in_order;
+  logic                  timeout_reset;
+  int                    timeout_stage;
+
+  always_comb begin
+    timeout_in_order = 1'b0;
+    timeout_reset = 1'b0;
+    timeout_stage = 0;
+    for (int e = 0; e < NUM_ENG; e++) begin
+      if (int'(i_evt_qsc_timeout_eng) == e) begin
+        timeout_in_order = i_evt_qsc_timeout_valid && resetting_q_r && earlier_done[e];
+        timeout_reset = i_erst_req[e];
+        timeout_stage = stage_of(e);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_resetting) begin
+      drain_timeout_r <= '0;
+      reset_timeout_r <= '0;
+    end else if (timeout_in_order) begin
+      if (timeout_reset) begin
+        reset_timeout_r[timeout_stage] <= 1'b1;
+      end else begin
+        drain_timeout_r[timeout_stage] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENG; e++) begin
+      passed[e] = reset_timeout_r[stage_of(e)] || (drain_timeout_r[stage_of(e)] && !rose_now[e]);
+    end
+  end
+
+  assign seq_cleared = seq_done_r | passed;
+
   always_comb begin
     for (int e = 0; e < NUM_ENG; e++) begin
       earlier_done[e] = 1'b1;
       for (int other = 0; other < NUM_ENG; other++) begin
-        if (stage_of(other) < stage_of(e) && !seq_done_r[other]) begin
+        if (stage_of(other) < stage_of(e) && !seq_cleared[other]) begin
           earlier_done[e] = 1'b0;
         end
       end
@@ -192,7 +244,7 @@ module sqs_dmq_props
   assign erst_rerise_ok = (erst_rise & done_q_r) == '0;
   assign seq_quiesce_ok = !quiesce_q_r || (~i_qsc_req & ~(ack_q_r & ~qsc_q_r)) == '0;
   assign seq_order_ok = !i_resetting || (i_erst_req & ~(rose_now & earlier_done)) == '0;
-  assign seq_done_ok = !i_reset_seq_done || (i_resetting && seq_done_r == '1);
+  assign seq_done_ok = !i_reset_seq_done || (i_resetting && seq_cleared == '1);
   assign seq_release_ok = !(quiesce_qq_r && !quiesce_q_r) || (i_qsc_req == '0 && i_erst_req == '0);
   assign hold_no_reset_ok = !quiesce_q_r || resetting_q_r || erst_rise == '0;
   assign one_quiesce_ok = !one_take || !(i_quiesce_all || i_resetting);
@@ -241,7 +293,7 @@ module sqs_dmq_props
       i_resetting |-> (i_erst_req & ~(rose_now & earlier_done)) == '0);
   p_seq_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_reset_seq_done |-> i_resetting && seq_done_r == '1);
+      i_reset_seq_done |-> i_resetting && seq_cleared == '1);
   p_seq_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       quiesce_qq_r && !quiesce_q_r |-> i_qsc_req == '0 && i_erst_req == '0);
