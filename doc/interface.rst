@@ -666,6 +666,9 @@ was releasing has already lowered both requests, and its engine's
 An abrupt shutdown or a controller-fatal event raises every quiesce request
 but resets no engine. A single-engine reset running then stays in its phase,
 with its requests held, until a controller reset takes over from it as above.
+When the clock edge that takes the CC write with SHN = 10 is also the first
+edge at which a releasing engine shows both acknowledges low, either outcome
+is allowed, so the command can end OK or stay in its phase and end FLUSHED.
 A normal shutdown leaves a single-engine reset to run to its end.
 
 Sequence timeouts

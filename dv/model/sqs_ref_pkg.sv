@@ -2132,7 +2132,10 @@ package sqs_ref_pkg;
       shn = kind;
       if (kind == 2) begin
         shn_silent = 1;
-        abandon_engine_resets(2);
+        // The levels of this cycle were seen first, so an engine whose last acknowledge falls at
+        // the edge of the write is not abandoned and its reset may end either way. One that
+        // still holds an acknowledge at that edge stays in its phase and must end FLUSHED.
+        abandon_engine_resets(0);
         start_silent("abrupt shutdown");
       end
       note(kind == 1 ? "normal shutdown" : "abrupt shutdown");

@@ -133,6 +133,21 @@ class sqs_test_review2_takeover extends sqs_test_directed;
       // the outcome follows the phase the reset found the engine in
       if (started < 0) begin
         check(1'b0, $sformatf("offset %0d: the %s was not seen", delay, kind));
+      end else if (kind == "abrupt") begin
+        // an engine that lowers its last acknowledge at the edge of the write may end either way
+        if (released >= 0 && released < started) begin
+          check(entry.result == RES_OK, $sformatf(
+                "offset %0d: RESET_ENGINE released its engine %0d cycles before the abrupt shutdown, result %0d",
+                delay, started - released, entry.result));
+        end else if (released < 0 || released > started) begin
+          check(entry.result == RES_FLUSHED, $sformatf(
+                "offset %0d: RESET_ENGINE still running at the abrupt shutdown ended with result %0d",
+                delay, entry.result));
+        end else begin
+          check(entry.result == RES_OK || entry.result == RES_FLUSHED, $sformatf(
+                "offset %0d: RESET_ENGINE released its engine at the abrupt shutdown, result %0d",
+                delay, entry.result));
+        end
       end else if (released >= 0 && released + SLACK < started) begin
         check(entry.result == RES_OK, $sformatf(
               "offset %0d: RESET_ENGINE released its engine %0d cycles before the %s, result %0d",
