@@ -676,6 +676,9 @@ package sqs_ref_pkg;
     logic [NUM_DE-1:0] edesc_valid;
     logic [NUM_DE-1:0] done_valid;
     logic [NUM_DE-1:0] desc_taken;
+    logic [NUM_DE-1:0] cancel_valid;
+    bit rel_valid;
+    bit cqe_valid;
   } sqs_ref_levels_t;
 
   class sqs_ref_model;
@@ -788,6 +791,8 @@ package sqs_ref_pkg;
     bit fatal_maybe;
     longint fatal_maybe_cycle;
     int err_pend_tag[NUM_DE];
+    int err_pend_gen[NUM_DE];
+    int outputs_idle;
     bit silent;
     longint silent_cycle;
     int reset_engines[int];
@@ -907,6 +912,7 @@ package sqs_ref_pkg;
       fatal_maybe = 0;
       fatal_maybe_cycle = -1000;
       foreach (err_pend_tag[d]) err_pend_tag[d] = -1;
+      outputs_idle = 0;
       flr_drop_cycle = -1000;
       silent = 0;
       reset_engines.delete();
@@ -1877,16 +1883,31 @@ package sqs_ref_pkg;
           proto_event(op, EV_PROTO_DONE, 0);
       end
 
-      // An engine's error abort waits while a cancel buffer is full, and a second error
-      // report of that engine for another tag then loses an action. The model does not
-      // see the buffers, so it allows the fatal event until the first abort shows.
-      if (err && !op.lenient && op.owner != null) begin
-        if (sev(EV_DONE_ERR) == SEV_COMMAND) begin
-          if (err_pend_tag[d] >= 0 && err_pend_tag[d] != tag) maybe_fatal("LOST_ACTION");
-          err_pend_tag[d] = tag;
-          add_event_abort(op);
-        end else if (sev(EV_DONE_ERR) != SEV_LOG) maybe_fatal("DONE_ERR");
+      // An engine's error abort waits while an output it may write has no room, and a second
+      // error report of that engine for another tag or generation then loses an action. The
+      // model does not see the buffers, so it allows the fatal event until the first abort
+      // has certainly been taken. Reports that the table drops make an abort too.
+      if (err && sev(EV_DONE_ERR) == SEV_COMMAND) begin
+        if (err_pend_tag[d] >= 0 && (err_pend_tag[d] != tag || err_pend_gen[d] != gen))
+          maybe_fatal("LOST_ACTION");
+        err_pend_tag[d] = tag;
+        err_pend_gen[d] = gen;
+        outputs_idle = 0;
+        note($sformatf("error abort of engine %0d for tag %0d gen %0d may wait", d, tag, gen));
       end
+      if (err && !op.lenient && op.owner != null) begin
+        if (sev(EV_DONE_ERR) == SEV_COMMAND) add_event_abort(op);
+        else if (sev(EV_DONE_ERR) != SEV_LOG) maybe_fatal("DONE_ERR");
+      end
+    endfunction
+
+    // A release with cause DATA_ERR is the abort's own, and outputs idle for longer than
+    // every event source takes to win the main lane once leave no abort waiting for room.
+    // Any other release or cancel of the tag can come from work taken while the abort waits.
+    function void settle_error_aborts(sqs_ref_levels_t lv);
+      if (lv.cancel_valid == 0 && !lv.rel_valid && !lv.cqe_valid) outputs_idle++;
+      else outputs_idle = 0;
+      if (outputs_idle > NUM_DE + 4) foreach (err_pend_tag[d]) err_pend_tag[d] = -1;
     endfunction
 
     function void add_event_abort(sqs_ref_op cause_op);
@@ -2035,7 +2056,8 @@ package sqs_ref_pkg;
 
     function void rel(int tag, int gen, int cause);
       sqs_ref_cmd cands[$];
-      foreach (err_pend_tag[d]) if (err_pend_tag[d] == tag) err_pend_tag[d] = -1;
+      foreach (err_pend_tag[d])
+      if (err_pend_tag[d] == tag && err_pend_gen[d] == gen && cause == CAUSE_DATA_ERR) err_pend_tag[d] = -1;
       same_tag(tag, gen, cands);
       foreach (cands[i]) begin
         sqs_ref_cmd c = cands[i];
@@ -2058,7 +2080,6 @@ package sqs_ref_pkg;
 
     function void cancel(int d, int tag, int gen);
       sqs_ref_cmd cands[$];
-      foreach (err_pend_tag[e]) if (err_pend_tag[e] == tag) err_pend_tag[e] = -1;
       same_tag(tag, gen, cands);
       foreach (cands[i]) begin
         sqs_ref_cmd c = cands[i];
@@ -2615,6 +2636,7 @@ package sqs_ref_pkg;
     // requests that must have been applied by now
 
     function void tick(sqs_ref_levels_t lv);
+      settle_error_aborts(lv);
       now++;
       if (ins_q.size() > 0 && now - ins_q[0].cycle > 4) begin
         error($sformatf("insert of cycle %0d (sqid %0d cid 0x%0h) not answered within 4 cycles",

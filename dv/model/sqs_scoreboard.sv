@@ -113,6 +113,9 @@ package sqs_sb_pkg;
       lv.edesc_valid = vif.o_edesc_valid;
       lv.done_valid = vif.o_done_valid;
       lv.desc_taken = vif.i_desc_valid & vif.o_desc_ready;
+      lv.cancel_valid = vif.o_cancel_valid;
+      lv.rel_valid = vif.o_rel_valid;
+      lv.cqe_valid = vif.o_cqe_valid;
       return lv;
     endfunction
 
