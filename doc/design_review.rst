@@ -128,3 +128,39 @@ Second review
      - medium
      - A queue event on QID 0 is controller-fatal. Tags inserted as Asynchronous Event Requests are exempt from the watchdog.
      - ``eru_watchdogs``, ``eru_event_source_classes``
+
+Review of the reset and teardown changes
+----------------------------------------
+
+The changes of this release to the ordered reset and to teardown were reviewed
+the same way, by working cycle-level cases through the specification and the
+RTL. The two-step read of the live-value table, the takeover of a
+single-engine reset and the explicit teardown waits held in every case worked,
+which covered a RESET_ENGINE taken in the cycle each reset source starts, a
+stale reset done, an insert in each insert-lane stage at the fence
+acknowledge, and a completion in each buffer position when a list empties.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 32 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 20
+     - RESET_ENGINE on WR0 is in its reset phase when an NSSR arrives. The single-engine sequence is frozen, so WR0's reset request stays high before the fetch stage has been reset, and the reset order is broken.
+     - high
+     - A controller reset takes over a single-engine reset in every phase. The single reset ends FLUSHED, its reset request falls in the next cycle, and the engine is reset again in its stage's turn once its old reset done has fallen.
+     - ``eru_reset_nssr_seed29``, ``eru_erst_*``, ``review2_takeover_*``, proof ``sqs_dmq``
+   * - 21
+     - Teardown waited fixed counts for inserts still in the table's insert lane, for completions still buffered and for queue-context updates, and shutdown for a completion between the table and its port. A deeper pipeline in any of those units would let a delete report done with a completion of its SQ still unwritten.
+     - medium
+     - The table reports per-SQ insert and completion busy flags and the queue contexts a busy flag. Teardown and shutdown wait on them, and the units that own the remaining latencies assert them.
+     - ``review2_delete_cqe``, ``review2_shutdown_cqe``, ``eru_delete_cq_unwritten``
+   * - 22
+     - An engine that never raises its reset done, or never lowers it or its quiesce acknowledge, stalls the controller reset sequence with no event, so CSTS.RDY never falls.
+     - high
+     - Every wait of the sequence is bounded by QSC_TIMEOUT. A wait that runs out raises a controller-fatal QSC_TIMEOUT naming the engine, and the stage is passed without cutting a transaction.
+     - ``eru_settle_done_low``, ``eru_settle_held_msix``, ``eru_settle_held_write``, proof ``sqs_dmq``
