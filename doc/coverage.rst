@@ -135,36 +135,31 @@ file                   code                    reason
 Results
 -------
 
-The figures below were measured at seed 1 by ``make coverage JOBS=2`` over
-the whole test list (147 tests in 28 builds). Later edits of ``sqs_qctx.sv``
-and ``sqs_tdn_qf.sv`` and the three ``eru_settle_*`` tests are not in them.
+The figures below were measured at seed 1 by ``make coverage`` in a CI run
+(``.ci/run``) over the whole test list, 150 tests in 28 builds, on the RTL of
+this release. Every test passed in Verilator.
 
 ========== ===================== =====================
 unit       lines                 branches
 ========== ===================== =====================
 sqs_tag    100.0 % (532 of 532)  100.0 % (175 of 175)
-sqs_qctx   100.0 % (127 of 127)  100.0 % (38 of 38)
+sqs_qctx   100.0 % (131 of 131)  100.0 % (38 of 38)
 sqs_tdn    99.5 % (376 of 378)   97.6 % (166 of 170)
-sqs_dmq    99.3 % (272 of 274)   97.5 % (77 of 79)
+sqs_dmq    99.3 % (282 of 284)   97.5 % (79 of 81)
 sqs_rst    100.0 % (234 of 234)  98.8 % (83 of 84)
-sqs_evt    100.0 % (374 of 374)  98.9 % (87 of 88)
+sqs_evt    100.0 % (374 of 374)  100.0 % (88 of 88)
 sqs_csr    100.0 % (136 of 136)  100.0 % (63 of 63)
 common     100.0 % (127 of 127)  100.0 % (53 of 53)
-total      99.8 % (2178 of 2182) 98.9 % (742 of 750)
+total      99.8 % (2192 of 2196) 99.1 % (745 of 752)
 ========== ===================== =====================
 
-Of the 357 cover bins, 35 are excluded and 320 of the other 322 are hit. The
-two not hit are ``lost_action`` and its cross with ``fatal``, because
-``eru_lost_action``, a known issue, fails in Verilator. Two tests failed in
-that run, ``eru_lost_action`` and ``review2_takeover_abrupt``, which pass in
-the project simulator, so the target failed.
+Of the 357 cover bins, 35 are excluded and the other 322 are all hit.
 
 The top (``sqs_eru``) holds only instances and connections and has no coverage
-points. The run took 18 minutes and 80 CPU-minutes with ``JOBS=2`` on a shared
-machine, most of it compiling the four builds of the top-level testbench. From
-the CPU time, 8 free cores need about 12 minutes. Builds are kept in
-``build/cov/build`` between runs, so a second run recompiles only what has
-changed.
+points. The run took 20 minutes on 8 cores, most of it compiling the
+testbench builds (14 minutes for the one at 4,096 tags, 128 queues and 8
+engines per direction). Builds are kept in ``build/cov/build`` between runs,
+so a second run recompiles only what has changed.
 
 The code that no test reached is reachable through the ports and waits for
 tests:
@@ -175,7 +170,6 @@ unit       unreached
 sqs_dmq    quiesce timer borrow from its upper half (QSC_TIMEOUT of
            65,536 or more), an AR and an AW with one new ID in the same
            cycle on one tap
-sqs_evt    abort output held by the table
 sqs_rst    controller-fatal event taken in the enabling cycle
 sqs_tdn    decisions that wait for the queue-control output, a slot or
            their turn, queue fault whose pending bit was cleared
