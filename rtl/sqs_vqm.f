@@ -1,0 +1,2 @@
+-F sqs_common.f
+-F sqs_vqm_core.f
