@@ -600,8 +600,10 @@ firmware create for a VF and that VF's FLR       created before the FLR is
 firmware delete and teardown delete of one SQ    both reach Squaresail-ERU in
                                                  order, the second finds the SQ
                                                  deleted
-grant and the start of a function reset in one   reset first, no grant
-cycle
+grant and the start of a function reset in one   reset first, no new grant;
+cycle                                            a grant already offered on
+                                                 ``o_fetch`` stays offered
+                                                 until taken
 completion and CQ head doorbell on one CQ in one both counted, credits exact
 cycle
 CQ head doorbell beyond the posted tail          Invalid Doorbell Write Value,
