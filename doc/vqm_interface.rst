@@ -379,16 +379,17 @@ Completions
 Completions from Squaresail-ERU pass through a two-stage pipeline at one per
 cycle. For a completion on CQ ``c`` and SQ ``s`` owned by function ``f``:
 
-* If ``f`` drops completions (from the first cycle of its function reset),
-  the completion is dropped: ``o_cqe_drop_valid`` reports CQ ``c`` to
-  Squaresail-ERU in the cycle it is taken, the slot and one credit return, and
-  CPL_DROP is counted.
-* Otherwise it goes to the CQ post engine with ``f``, ``c``, ``c - base[f]``,
-  ``s - base[f]``, the consumed head of ``s``, and the CQ's posted tail as the
-  slot. The posted tail then advances, wrapping past the CQ's last entry, and
-  the slot returns when ``o_cqp`` is taken.
+* If ``f`` drops completions (from the first cycle of its function reset)
+  when the completion leaves the first stage, it is dropped:
+  ``o_cqe_drop_valid`` reports CQ ``c`` to Squaresail-ERU in the next cycle,
+  the slot and one credit return, and CPL_DROP is counted.
+* Otherwise it moves to the second stage, which drives ``o_cqp``, with ``f``,
+  ``c``, ``c - base[f]``, ``s - base[owner of s]``, the consumed head of
+  ``s``, and the CQ's posted tail as the slot. The posted tail then advances,
+  wrapping past the CQ's last entry, and the slot returns in the next cycle.
 
-The posted tail of a CQ is 0 at its creation.
+A completion already in the second stage when its function's reset starts is
+passed to the CQ post engine. The posted tail of a CQ is 0 at its creation.
 
 Function reset
 --------------
