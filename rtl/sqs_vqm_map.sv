@@ -5,12 +5,12 @@ module sqs_vqm_map
     input logic i_rst_n,
 
     // function table writes
-    input  logic                   i_cfg_valid,
-    input  logic       [ FN_W-1:0] i_cfg_fn,
-    input  cfg_field_e             i_cfg_field,
-    input  logic       [     31:0] i_cfg_data,
-    output logic                   o_cfg_done,
-    output logic                   o_cfg_err,
+    input  logic                  i_cfg_valid,
+    input  logic       [FN_W-1:0] i_cfg_fn,
+    input  cfg_field_e            i_cfg_field,
+    input  logic       [    31:0] i_cfg_data,
+    output logic                  o_cfg_done,
+    output logic                  o_cfg_err,
 
     input logic [NUM_FN-1:0] i_fn_quiet,
     input logic              i_all_offline,
@@ -26,5 +26,252 @@ module sqs_vqm_map
     output logic [NUM_PQ-1:0]               o_pq_owned,
     output logic [NUM_PQ-1:0]               o_contain_mask
 );
+
+  localparam int FIELD_W = 8;
+  localparam int SUM_W = SLOT_W + FN_W + 1;
+  localparam logic [31:0] TAGS = NUM_TAGS;
+  localparam logic [FIELD_W:0] PQS = (FIELD_W + 1)'(NUM_PQ);
+
+  typedef enum logic [1:0] {
+    CFG_IDLE  = 2'd0,
+    CFG_CHECK = 2'd1,
+    CFG_DONE  = 2'd2
+  } cfg_state_e;
+
+  // table
+  logic       [ NUM_FN-1:0]               online_r;
+  logic       [ NUM_FN-1:0][    PQ_W-1:0] base_r;
+  logic       [ NUM_FN-1:0][PQ_CNT_W-1:0] count_r;
+  logic       [ NUM_FN-1:0][  SLOT_W-1:0] min_r;
+  logic       [ NUM_FN-1:0][  SLOT_W-1:0] cap_r;
+  logic       [ NUM_FN-1:0][WEIGHT_W-1:0] weight_r;
+  logic       [  SUM_W-1:0]               min_sum_r;
+  logic       [ NUM_PQ-1:0][    FN_W-1:0] owner_r;
+  logic       [ NUM_PQ-1:0]               owned_r;
+  logic       [ NUM_PQ-1:0]               contain_r;
+
+  // write request
+  cfg_state_e                             state_r;
+  logic       [   FN_W-1:0]               req_fn_r;
+  cfg_field_e                             req_field_r;
+  logic       [       31:0]               req_data_r;
+  logic                                   done_r;
+  logic                                   err_r;
+
+  // checks
+  logic       [FIELD_W-1:0]               new_base;
+  logic       [FIELD_W-1:0]               new_count;
+  logic       [  FIELD_W:0]               new_end;
+  logic       [ NUM_FN-1:0]               overlap;
+  logic                                   range_ok;
+  logic                                   min_ok;
+  logic                                   cap_ok;
+  logic                                   weight_ok;
+  logic                                   quiet_ok;
+  logic                                   fn_ok;
+  logic                                   write_ok;
+  logic       [  SUM_W-1:0]               min_sum_nxt;
+  logic       [       31:0]               req_value;
+  logic       [       31:0]               cur_min;
+  logic       [       31:0]               cur_cap;
+  logic                                   is_vf;
+
+  // request capture
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r     <= CFG_IDLE;
+      req_fn_r    <= '0;
+      req_field_r <= CFG_ONLINE;
+      req_data_r  <= '0;
+      done_r      <= 1'b0;
+      err_r       <= 1'b0;
+    end else begin
+      done_r <= 1'b0;
+      err_r  <= 1'b0;
+      case (state_r)
+        CFG_IDLE: begin
+          if (i_cfg_valid) begin
+            req_fn_r    <= i_cfg_fn;
+            req_field_r <= i_cfg_field;
+            req_data_r  <= i_cfg_data;
+            state_r     <= CFG_CHECK;
+          end
+        end
+        CFG_CHECK: begin
+          done_r  <= 1'b1;
+          err_r   <= !write_ok;
+          state_r <= CFG_DONE;
+        end
+        default: begin
+          state_r <= CFG_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // field checks
+  assign is_vf = req_fn_r != '0;
+  assign fn_ok = 32'(req_fn_r) < NUM_FN;
+  assign quiet_ok = fn_ok && i_fn_quiet[req_fn_r] && !(is_vf && online_r[req_fn_r]);
+  assign req_value = req_data_r;
+  assign cur_min = 32'(min_r[req_fn_r]);
+  assign cur_cap = 32'(cap_r[req_fn_r]);
+
+  assign new_base = req_data_r[7:0];
+  assign new_count = req_data_r[23:16];
+  assign new_end = {1'b0, new_base} + {1'b0, new_count};
+
+  always_comb begin
+    for (int f = 0; f < NUM_FN; f++) begin
+      overlap[f] = FN_W'(f) != req_fn_r && count_r[f] != '0 && new_count != '0
+          && (FIELD_W + 1)'(new_base) < (FIELD_W + 1)'(base_r[f]) + (FIELD_W + 1)'(count_r[f])
+          && (FIELD_W + 1)'(base_r[f]) < new_end;
+    end
+  end
+
+  assign range_ok = new_end <= PQS && overlap == '0
+      && (is_vf ? (new_count == '0 || new_base != '0) : new_base == '0);
+
+  assign min_sum_nxt = min_sum_r - SUM_W'(min_r[req_fn_r]) + SUM_W'(req_value[SLOT_W-1:0]);
+  assign min_ok = req_value <= TAGS && req_value <= cur_cap && 32'(min_sum_nxt) <= TAGS;
+  assign cap_ok = req_value <= TAGS && req_value >= cur_min;
+  assign weight_ok = req_data_r[WEIGHT_W-1:0] != '0;
+
+  always_comb begin
+    write_ok = 1'b0;
+    if (fn_ok) begin
+      case (req_field_r)
+        CFG_ONLINE: write_ok = 1'b1;
+        CFG_RANGE: write_ok = quiet_ok && range_ok;
+        CFG_MIN: write_ok = quiet_ok && min_ok;
+        CFG_CAP: write_ok = quiet_ok && cap_ok;
+        CFG_WEIGHT: write_ok = weight_ok;
+        default: write_ok = 1'b0;
+      endcase
+    end
+  end
+
+  // table update
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int f = 0; f < NUM_FN; f++) begin
+        online_r[f] <= f == 0;
+        base_r[f]   <= '0;
+        count_r[f]  <= (f == 0) ? PQ_CNT_W'(NUM_PQ) : '0;
+        min_r[f]    <= '0;
+        cap_r[f]    <= SLOT_W'(NUM_TAGS);
+        weight_r[f] <= WEIGHT_W'(1);
+      end
+      min_sum_r <= '0;
+    end else begin
+      if (state_r == CFG_CHECK && write_ok) begin
+        case (req_field_r)
+          CFG_ONLINE: begin
+            if (is_vf) begin
+              online_r[req_fn_r] <= req_data_r[0];
+            end
+          end
+          CFG_RANGE: begin
+            base_r[req_fn_r]  <= new_base[PQ_W-1:0];
+            count_r[req_fn_r] <= new_count[PQ_CNT_W-1:0];
+          end
+          CFG_MIN: begin
+            min_r[req_fn_r] <= req_value[SLOT_W-1:0];
+            min_sum_r       <= min_sum_nxt;
+          end
+          CFG_CAP: begin
+            cap_r[req_fn_r] <= req_value[SLOT_W-1:0];
+          end
+          CFG_WEIGHT: begin
+            weight_r[req_fn_r] <= req_data_r[WEIGHT_W-1:0];
+          end
+          default: begin
+          end
+        endcase
+      end
+      if (i_all_offline) begin
+        for (int f = 1; f < NUM_FN; f++) begin
+          online_r[f] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // owner table, rewritten with the range of one function
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owner_r   <= '0;
+      owned_r   <= '1;
+      contain_r <= '0;
+    end else if (state_r == CFG_CHECK && write_ok && req_field_r == CFG_RANGE) begin
+      for (int p = 0; p < NUM_PQ; p++) begin
+        if ((FIELD_W + 1)'(p) >= {1'b0, new_base} && (FIELD_W + 1)'(p) < new_end) begin
+          owner_r[p]   <= req_fn_r;
+          owned_r[p]   <= 1'b1;
+          contain_r[p] <= is_vf;
+        end else if (owner_r[p] == req_fn_r) begin
+          owned_r[p]   <= 1'b0;
+          contain_r[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // outputs
+  assign o_cfg_done = done_r;
+  assign o_cfg_err = err_r;
+  assign o_fn_online = online_r;
+  assign o_fn_base = base_r;
+  assign o_fn_count = count_r;
+  assign o_fn_min = min_r;
+  assign o_fn_cap = cap_r;
+  assign o_fn_weight = weight_r;
+  assign o_pq_owner = owner_r;
+  assign o_pq_owned = owned_r;
+  assign o_contain_mask = contain_r;
+
+  // assertions
+`ifndef SYNTHESIS
+  logic [NUM_PQ-1:0][NUM_FN-1:0] in_range;
+  logic owner_exact;
+  logic min_le_cap;
+
+  always_comb begin
+    owner_exact = 1'b1;
+    for (int p = 0; p < NUM_PQ; p++) begin
+      for (int f = 0; f < NUM_FN; f++) begin
+        in_range[p][f] = count_r[f] != '0 && (FIELD_W + 1)'(p) >= (FIELD_W + 1)'(base_r[f])
+            && (FIELD_W + 1)'(p) < (FIELD_W + 1)'(base_r[f]) + (FIELD_W + 1)'(count_r[f]);
+      end
+      if ($countones(in_range[p]) > 1) owner_exact = 1'b0;
+      if (owned_r[p] != (in_range[p] != '0)) owner_exact = 1'b0;
+      if (owned_r[p] && !in_range[p][owner_r[p]]) owner_exact = 1'b0;
+      if (contain_r[p] != (owned_r[p] && owner_r[p] != '0)) owner_exact = 1'b0;
+    end
+    min_le_cap = 1'b1;
+    for (int f = 0; f < NUM_FN; f++) begin
+      if (min_r[f] > cap_r[f]) min_le_cap = 1'b0;
+    end
+  end
+
+  a_owner_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == CFG_IDLE |-> owner_exact);
+
+  a_pf_base_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) base_r[0] == '0);
+
+  a_min_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(min_sum_r) <= TAGS);
+
+  a_min_below_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) min_le_cap);
+
+  a_cfg_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r != CFG_IDLE && !done_r |-> i_cfg_valid);
+
+  a_pf_online :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) online_r[0]);
+`endif
 
 endmodule
