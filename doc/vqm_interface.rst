@@ -306,7 +306,11 @@ READY, SHN_WAIT and SHN_DONE or ``i_q_clear`` pulses.
 
 Writes are applied in order. Each write is checked against the effect of every
 earlier write, completion and create, so two doorbells of one queue on
-consecutive cycles behave as if they were far apart.
+consecutive cycles behave as if they were far apart. A write is checked two
+cycles after it is taken, against the function state of that cycle. A VF
+register write changes the VF's state at the earliest in the cycle after that,
+so a doorbell taken up to two cycles after a CC write of its function may
+still be checked against the state before the CC write.
 
 Fetch scheduling
 ----------------
@@ -522,7 +526,8 @@ Registers
 
 APB4 with 32-bit data. Every access ends with PREADY after one or more wait
 cycles. A read of an unmapped address returns 0 with PSLVERR, and a write to an
-unmapped or read-only address is ignored with PSLVERR.
+unmapped or read-only address is ignored with PSLVERR. A read of a write-only
+register returns 0.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -530,9 +535,10 @@ Global registers
 ======= ============= ==== ==================================================
 offset  name          type fields
 ======= ============= ==== ==================================================
-0x000   INT_STATUS    W1C  0 DONE (done entry pushed), 1 DBERR (error record
-                           pushed), 2 DB_LOST (record lost), 3 FN_FATAL (a VF
-                           entered FAILED)
+0x000   INT_STATUS    W1C  0 DONE (done FIFO not empty), 1 DBERR (error FIFO
+                           not empty), 2 DB_LOST (record lost), 3 FN_FATAL (a
+                           VF made fatal by an event); bits 0 and 1 set again
+                           while their FIFO is not empty
 0x004   INT_ENABLE    RW   bits as INT_STATUS
 0x008   SHN_TIMEOUT   RW   cycles of a VF normal shutdown wait, reset 0x10000
 0x010   CMD_A         RW   3:0 op, 13:8 function, 31:24 ticket

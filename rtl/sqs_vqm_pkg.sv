@@ -27,6 +27,8 @@ package sqs_vqm_pkg;
   parameter int GCNT_W = 4;
   parameter int CREDIT_W = PTR_W + 1;
   parameter int FW_TICKET_W = 8;
+  parameter int FN_ARG_W = 6;
+  parameter int VQID_ARG_W = 8;
   parameter int HTICKET_W = sqs_pkg::HTICKET_W;
   parameter int NUM_HCMD = 2 ** HTICKET_W;
   parameter int CNT_W = 32;
@@ -91,11 +93,12 @@ package sqs_vqm_pkg;
   } count_e;
 
   // firmware queue command as pushed and as queued
+  // function and VQIDs at their register widths, checked by the command path
   typedef struct packed {
     sqs_pkg::fw_op_e op;
-    logic [FN_W-1:0] fn;
-    logic [PQ_W-1:0] vqid;
-    logic [PQ_W-1:0] cq_vqid;
+    logic [FN_ARG_W-1:0] fn;
+    logic [VQID_ARG_W-1:0] vqid;
+    logic [VQID_ARG_W-1:0] cq_vqid;
     logic [QSIZE_W-1:0] size;
     logic [FW_TICKET_W-1:0] ticket;
   } fw_cmd_t;
@@ -104,8 +107,8 @@ package sqs_vqm_pkg;
   typedef struct packed {
     sqs_pkg::fw_op_e op;
     sqs_pkg::fw_result_e result;
-    logic [FN_W-1:0] fn;
-    logic [PQ_W-1:0] vqid;
+    logic [FN_ARG_W-1:0] fn;
+    logic [VQID_ARG_W-1:0] vqid;
     logic [FW_TICKET_W-1:0] ticket;
   } fw_done_t;
 
