@@ -61,4 +61,346 @@ module sqs_vqm_host
     output logic   o_db_err
 );
 
+  localparam int VQ_W = DB_IDX_W;
+  localparam int DIST_W = PTR_W + 1;
+
+  typedef enum logic [2:0] {
+    HW_IGNORE = 3'd0,
+    HW_PF_REG = 3'd1,
+    HW_VF_REG = 3'd2,
+    HW_SQ_DB  = 3'd3,
+    HW_CQ_DB  = 3'd4
+  } hw_kind_e;
+
+  // decode stage
+  logic                                   dec_valid_r;
+  hw_kind_e                               dec_kind_r;
+  logic     [   FN_W-1:0]                 dec_fn_r;
+  logic     [HADDR_W-1:0]                 dec_addr_r;
+  logic     [       31:0]                 dec_data_r;
+
+  // translate stage
+  logic                                   trn_valid_r;
+  hw_kind_e                               trn_kind_r;
+  logic     [   FN_W-1:0]                 trn_fn_r;
+  logic     [HADDR_W-1:0]                 trn_addr_r;
+  logic     [       31:0]                 trn_data_r;
+  logic                                   trn_in_range_r;
+  logic     [   PQ_W-1:0]                 trn_pq_r;
+
+  // vf registers
+  logic     [ NUM_VF-1:0]                 cc_en_r;
+  logic     [ NUM_VF-1:0][           1:0] cc_shn_r;
+  logic     [ NUM_VF-1:0][ADM_SIZE_W-1:0] asqs_r;
+  logic     [ NUM_VF-1:0][ADM_SIZE_W-1:0] acqs_r;
+  logic     [ NUM_VF-1:0][    ADDR_W-1:0] asq_r;
+  logic     [ NUM_VF-1:0][    ADDR_W-1:0] acq_r;
+
+  // pointers
+  logic     [ NUM_PQ-1:0][     PTR_W-1:0] sq_tail_r;
+  logic     [ NUM_PQ-1:0][     PTR_W-1:0] cq_head_r;
+
+  // outputs
+  logic                                   hreg_valid_r;
+  logic     [        7:0]                 hreg_addr_r;
+  logic     [       31:0]                 hreg_data_r;
+  logic                                   cqh_valid_r;
+  logic     [   PQ_W-1:0]                 cqh_pq_r;
+  logic     [  PTR_W-1:0]                 cqh_head_r;
+  logic                                   adv_valid_r;
+  logic     [   PQ_W-1:0]                 adv_pq_r;
+  logic     [  PTR_W-1:0]                 adv_delta_r;
+  logic                                   dberr_valid_r;
+  dberr_t                                 dberr_r;
+  logic                                   db_drop_r;
+  logic                                   awake_r;
+  logic                                   ready_r;
+
+  // stage control
+  logic                                   hw_take;
+  logic                                   trn_go;
+  logic                                   trn_free;
+  logic                                   dec_free;
+  logic                                   hreg_free;
+  logic                                   cqh_free;
+  hw_kind_e                               in_kind;
+  logic     [   VQ_W-1:0]                 in_vqid;
+
+  // check stage
+  logic     [   VQ_W-1:0]                 chk_vqid;
+  logic     [  PTR_W-1:0]                 chk_value;
+  logic     [   FN_W-1:0]                 chk_vf_fn;
+  logic     [   VF_W-1:0]                 chk_vf;
+  logic                                   chk_db;
+  logic                                   chk_drop;
+  logic                                   chk_bad_reg;
+  logic                                   chk_bad_value;
+  logic                                   chk_sq_write;
+  logic                                   chk_cq_write;
+  logic     [ DIST_W-1:0]                 cq_entries;
+  logic     [ DIST_W-1:0]                 dist_head_value;
+  logic     [ DIST_W-1:0]                 dist_head_tail;
+  logic     [  PTR_W-1:0]                 cur_head;
+  logic     [  PTR_W-1:0]                 cur_tail;
+
+  // decode
+  always_comb begin
+    in_kind = HW_IGNORE;
+    if (32'(i_hw_fn) < NUM_FN) begin
+      if (i_hw_addr >= DB_BASE) begin
+        in_kind = i_hw_addr[2] ? HW_CQ_DB : HW_SQ_DB;
+      end else if (i_hw_fn == '0) begin
+        if (i_hw_addr < 13'h100) in_kind = HW_PF_REG;
+      end else begin
+        in_kind = HW_VF_REG;
+      end
+    end
+  end
+
+  assign hreg_free = !hreg_valid_r || i_hreg_ready;
+  assign cqh_free = !cqh_valid_r || i_cqh_ready;
+  assign trn_go = trn_valid_r && (trn_kind_r == HW_PF_REG ? hreg_free :
+                                  trn_kind_r == HW_CQ_DB ? cqh_free : 1'b1);
+  assign trn_free = !trn_valid_r || trn_go;
+  assign dec_free = !dec_valid_r || trn_free;
+  assign o_hw_ready = ready_r && dec_free;
+  assign hw_take = i_hw_valid && o_hw_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      awake_r <= 1'b0;
+      ready_r <= 1'b0;
+    end else begin
+      awake_r <= 1'b1;
+      ready_r <= awake_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_valid_r <= 1'b0;
+      dec_kind_r  <= HW_IGNORE;
+      dec_fn_r    <= '0;
+      dec_addr_r  <= '0;
+      dec_data_r  <= '0;
+    end else if (dec_free) begin
+      dec_valid_r <= hw_take;
+      dec_kind_r  <= in_kind;
+      dec_fn_r    <= i_hw_fn;
+      dec_addr_r  <= i_hw_addr;
+      dec_data_r  <= i_hw_data;
+    end
+  end
+
+  // translate
+  assign in_vqid = VQ_W'((dec_addr_r - DB_BASE) >> 3);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trn_valid_r    <= 1'b0;
+      trn_kind_r     <= HW_IGNORE;
+      trn_fn_r       <= '0;
+      trn_addr_r     <= '0;
+      trn_data_r     <= '0;
+      trn_in_range_r <= 1'b0;
+      trn_pq_r       <= '0;
+    end else if (trn_free) begin
+      trn_valid_r    <= dec_valid_r;
+      trn_kind_r     <= dec_kind_r;
+      trn_fn_r       <= dec_fn_r;
+      trn_addr_r     <= dec_addr_r;
+      trn_data_r     <= dec_data_r;
+      trn_in_range_r <= 32'(in_vqid) < 32'(i_fn_count[dec_fn_r]);
+      trn_pq_r       <= i_fn_base[dec_fn_r] + PQ_W'(in_vqid);
+    end
+  end
+
+  // check and update
+  assign chk_vqid = VQ_W'((trn_addr_r - DB_BASE) >> 3);
+  assign chk_value = trn_data_r[PTR_W-1:0];
+  assign chk_db = trn_go && (trn_kind_r == HW_SQ_DB || trn_kind_r == HW_CQ_DB);
+  assign chk_drop = !i_fn_db_ok[trn_fn_r];
+  assign cur_head = cq_head_r[trn_pq_r];
+  assign cur_tail = i_cq_tail[trn_pq_r];
+  assign cq_entries = DIST_W'(i_cq_size[trn_pq_r]) + DIST_W'(1);
+  assign dist_head_value = (chk_value >= cur_head) ? DIST_W'(chk_value - cur_head)
+      : DIST_W'(chk_value) + cq_entries - DIST_W'(cur_head);
+  assign dist_head_tail = (cur_tail >= cur_head) ? DIST_W'(cur_tail - cur_head)
+      : DIST_W'(cur_tail) + cq_entries - DIST_W'(cur_head);
+
+  always_comb begin
+    chk_bad_reg   = 1'b0;
+    chk_bad_value = 1'b0;
+    if (!trn_in_range_r) begin
+      chk_bad_reg = 1'b1;
+    end else if (trn_kind_r == HW_SQ_DB) begin
+      if (!i_sq_live[trn_pq_r]) chk_bad_reg = 1'b1;
+      else if (chk_value > i_sq_size[trn_pq_r]) chk_bad_value = 1'b1;
+    end else begin
+      if (!i_cq_live[trn_pq_r]) chk_bad_reg = 1'b1;
+      else if (chk_value > i_cq_size[trn_pq_r]) chk_bad_value = 1'b1;
+      else if (dist_head_value > dist_head_tail) chk_bad_value = 1'b1;
+    end
+  end
+
+  assign chk_sq_write = chk_db && !chk_drop && !chk_bad_reg && !chk_bad_value
+      && trn_kind_r == HW_SQ_DB;
+  assign chk_cq_write = chk_db && !chk_drop && !chk_bad_reg && !chk_bad_value
+      && trn_kind_r == HW_CQ_DB;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sq_tail_r <= '0;
+      cq_head_r <= '0;
+    end else begin
+      if (chk_sq_write) sq_tail_r[trn_pq_r] <= chk_value;
+      if (chk_cq_write) cq_head_r[trn_pq_r] <= chk_value;
+      if (i_sq_create_valid) sq_tail_r[i_sq_create_pq] <= '0;
+      if (i_cq_create_valid) cq_head_r[i_cq_create_pq] <= '0;
+    end
+  end
+
+  // doorbell results
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cqh_valid_r   <= 1'b0;
+      cqh_pq_r      <= '0;
+      cqh_head_r    <= '0;
+      adv_valid_r   <= 1'b0;
+      adv_pq_r      <= '0;
+      adv_delta_r   <= '0;
+      dberr_valid_r <= 1'b0;
+      dberr_r       <= '0;
+      db_drop_r     <= 1'b0;
+    end else begin
+      if (chk_cq_write) begin
+        cqh_valid_r <= 1'b1;
+        cqh_pq_r    <= trn_pq_r;
+        cqh_head_r  <= chk_value;
+      end else if (i_cqh_ready) begin
+        cqh_valid_r <= 1'b0;
+      end
+      adv_valid_r   <= chk_cq_write;
+      adv_pq_r      <= trn_pq_r;
+      adv_delta_r   <= PTR_W'(dist_head_value);
+      dberr_valid_r <= chk_db && !chk_drop && (chk_bad_reg || chk_bad_value);
+      dberr_r.kind  <= chk_bad_reg ? DBERR_INVALID_REG : DBERR_INVALID_VALUE;
+      dberr_r.fn    <= trn_fn_r;
+      dberr_r.vqid  <= chk_vqid;
+      dberr_r.value <= trn_data_r;
+      db_drop_r     <= chk_db && chk_drop;
+    end
+  end
+
+  // pf register forwarding
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hreg_valid_r <= 1'b0;
+      hreg_addr_r  <= '0;
+      hreg_data_r  <= '0;
+    end else begin
+      if (trn_go && trn_kind_r == HW_PF_REG) begin
+        hreg_valid_r <= 1'b1;
+        hreg_addr_r  <= trn_addr_r[7:0];
+        hreg_data_r  <= trn_data_r;
+      end else if (i_hreg_ready) begin
+        hreg_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // vf registers
+  assign chk_vf_fn = trn_fn_r - FN_W'(1);
+  assign chk_vf = chk_vf_fn[VF_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cc_en_r  <= '0;
+      cc_shn_r <= '0;
+      asqs_r   <= '0;
+      acqs_r   <= '0;
+      asq_r    <= '0;
+      acq_r    <= '0;
+    end else begin
+      if (trn_go && trn_kind_r == HW_VF_REG) begin
+        case ({
+          trn_addr_r[HADDR_W-1:2], 2'b00
+        })
+          13'h14: begin
+            cc_en_r[chk_vf]  <= trn_data_r[0];
+            cc_shn_r[chk_vf] <= trn_data_r[15:14];
+          end
+          13'h24: begin
+            asqs_r[chk_vf] <= trn_data_r[ADM_SIZE_W-1:0];
+            acqs_r[chk_vf] <= trn_data_r[16+:ADM_SIZE_W];
+          end
+          13'h28: asq_r[chk_vf][31:0] <= trn_data_r;
+          13'h2c: asq_r[chk_vf][63:32] <= trn_data_r;
+          13'h30: acq_r[chk_vf][31:0] <= trn_data_r;
+          13'h34: acq_r[chk_vf][63:32] <= trn_data_r;
+          default: begin
+          end
+        endcase
+      end
+      for (int v = 0; v < NUM_VF; v++) begin
+        if (i_vf_reg_clear[v]) begin
+          cc_en_r[v]  <= 1'b0;
+          cc_shn_r[v] <= '0;
+          asqs_r[v]   <= '0;
+          acqs_r[v]   <= '0;
+          asq_r[v]    <= '0;
+          acq_r[v]    <= '0;
+        end
+      end
+    end
+  end
+
+  // outputs
+  assign o_hreg_valid = hreg_valid_r;
+  assign o_hreg_addr = hreg_addr_r;
+  assign o_hreg_data = hreg_data_r;
+  assign o_vf_cc_en = cc_en_r;
+  assign o_vf_cc_shn = cc_shn_r;
+  assign o_vf_asqs = asqs_r;
+  assign o_vf_acqs = acqs_r;
+  assign o_vf_asq = asq_r;
+  assign o_vf_acq = acq_r;
+  assign o_sq_tail = sq_tail_r;
+  assign o_cq_adv_valid = adv_valid_r;
+  assign o_cq_adv_pq = adv_pq_r;
+  assign o_cq_adv_delta = adv_delta_r;
+  assign o_cqh_valid = cqh_valid_r;
+  assign o_cqh_pq = cqh_pq_r;
+  assign o_cqh_head = cqh_head_r;
+  assign o_dberr_valid = dberr_valid_r;
+  assign o_dberr = dberr_r;
+  assign o_db_drop = db_drop_r;
+  assign o_db_err = dberr_valid_r;
+
+  // assertions
+`ifndef SYNTHESIS
+  a_hreg_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hreg_valid && !i_hreg_ready |=> o_hreg_valid && $stable(
+      {o_hreg_addr, o_hreg_data}
+  ));
+
+  a_cqh_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cqh_valid && !i_cqh_ready |=> o_cqh_valid && $stable(
+      {o_cqh_pq, o_cqh_head}
+  ));
+
+  a_no_take_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_hw_ready && !o_hreg_valid && !o_cqh_valid);
+
+  a_pq_in_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      trn_valid_r && trn_in_range_r |-> 32'(trn_pq_r) < NUM_PQ);
+
+  a_head_within_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chk_cq_write |-> dist_head_value <= dist_head_tail);
+`endif
+
 endmodule
