@@ -248,3 +248,31 @@ gls:
 	@SIM_RUN='$(SIM_RUN) $(SIM_GATE_OPTIONS)' python3 dv/run_tests.py --list $(BUILD)/gls/gls.list \
 	  --out $(BUILD)/gls --seed $(SEED) --jobs $(JOBS) --timeout $(GLS_TIMEOUT) \
 	  --sizes $(NUM_TAGS) $(NUM_IOQ) $(NUM_DMA) $(addprefix --test ,$(TEST))
+
+# the SR-IOV queue manager alone, at NUM_TAGS:NUM_IOQ:NUM_VF of every shipped build
+VQM_F := rtl/sqs_vqm.f
+VQM_SIZES := 1024:64:15 64:1:1 4096:128:63
+SPLIT_VQM_SIZE = set -- $$(echo $$size | tr : ' '); \
+	defines="-DSQS_NUM_TAGS=$$1 -DSQS_NUM_IOQ=$$2 -DSQS_NUM_VF=$$3"
+
+.PHONY: lint-vqm elab-vqm
+
+lint: lint-vqm
+elab: elab-vqm
+
+lint-vqm:
+	@test -f $(VQM_F) || { echo "lint: $(VQM_F) not found"; exit 1; }
+	@set -e; for size in $(VQM_SIZES); do \
+	  $(SPLIT_VQM_SIZE); echo "lint sqs_vqm $$size"; \
+	  $(VERILATOR_LINT) --top-module sqs_vqm $$defines -F $(VQM_F) -F $(MODEL_F); \
+	  $(SLANG_LINT) --top sqs_vqm $$defines -F $(VQM_F) -F $(MODEL_F); \
+	done
+
+elab-vqm:
+	@test -f $(VQM_F) || { echo "elab: $(VQM_F) not found"; exit 1; }
+	@mkdir -p $(BUILD)/elab
+	@set -e; for size in $(VQM_SIZES); do \
+	  $(SPLIT_VQM_SIZE); echo "elab sqs_vqm $$size"; \
+	  $(ELAB_CMD) --top sqs_vqm $$defines -F $(VQM_F) > $(BUILD)/elab/sqs_vqm_$$size.log 2>&1 \
+	    || { cat $(BUILD)/elab/sqs_vqm_$$size.log; exit 1; }; \
+	done

@@ -9,7 +9,7 @@ import subprocess
 import sys
 import time
 
-SIZES = ("NUM_TAGS", "NUM_IOQ", "NUM_DMA")
+SIZES = ("NUM_TAGS", "NUM_IOQ", "NUM_DMA", "NUM_VF")
 PASS_LINE = re.compile(r"^PASS\b", re.MULTILINE)
 FIGURE_LINE = re.compile(r"^FIGURE (\S+) (-?[0-9]+(?:\.[0-9]+)?) (\S+)$")
 BOUNDS = {"max": "at most", "min": "at least", "within": "within"}
