@@ -3,6 +3,7 @@ sqs_vqm_map.sv
 sqs_vqm_host.sv
 sqs_vqm_sched.sv
 sqs_vqm_fn.sv
+sqs_vqm_qtbl.sv
 sqs_vqm_cmd.sv
 sqs_vqm_cpl.sv
 sqs_vqm_csr.sv

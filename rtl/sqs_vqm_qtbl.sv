@@ -1,0 +1,341 @@
+module sqs_vqm_qtbl
+  import sqs_pkg::fw_op_e;
+  import sqs_pkg::fw_result_e;
+  import sqs_pkg::ctrl_state_e;
+  import sqs_pkg::severity_e;
+  import sqs_pkg::OP_CREATE_SQ;
+  import sqs_pkg::OP_CREATE_CQ;
+  import sqs_pkg::OP_DELETE_SQ;
+  import sqs_pkg::OP_DELETE_CQ;
+  import sqs_pkg::RES_OK;
+  import sqs_pkg::RES_REFUSED;
+  import sqs_pkg::RES_FLUSHED;
+  import sqs_pkg::CST_ENABLING;
+  import sqs_pkg::CST_READY;
+  import sqs_pkg::CST_SHN_WAIT;
+  import sqs_pkg::CST_SHN_DONE;
+  import sqs_pkg::CST_RESETTING;
+  import sqs_pkg::SEV_QUEUE;
+  import sqs_vqm_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // command handed to sqs_eru
+    input  logic                 i_cmd_fire,
+    input  fw_op_e               i_cmd_op,
+    input  logic   [   PQ_W-1:0] i_cmd_pq,
+    input  logic   [   PQ_W-1:0] i_cmd_cq,
+    input  logic   [QSIZE_W-1:0] i_cmd_size,
+    output logic                 o_cmd_applied,
+
+    // its done
+    input logic                  i_done_fire,
+    input logic                  i_done_applied,
+    input fw_op_e                i_done_op,
+    input logic       [PQ_W-1:0] i_done_pq,
+    input fw_result_e            i_done_result,
+
+    // sqs_eru view
+    input ctrl_state_e                  i_ctrl_state,
+    input logic                         i_q_clear,
+    input logic        [ADM_SIZE_W-1:0] i_adm_sq_size,
+    input logic        [ADM_SIZE_W-1:0] i_adm_cq_size,
+    input logic                         i_evt_valid,
+    input severity_e                    i_evt_sev,
+    input logic                         i_evt_contained,
+    input logic                         i_evt_qid_valid,
+    input logic        [      PQ_W-1:0] i_evt_qid,
+
+    // queue table
+    output logic [NUM_PQ-1:0]              o_sq_live,
+    output logic [NUM_PQ-1:0]              o_sq_dying,
+    output logic [NUM_PQ-1:0][QSIZE_W-1:0] o_sq_size,
+    output logic [NUM_PQ-1:0][   PQ_W-1:0] o_sq_cq,
+    output logic [NUM_PQ-1:0]              o_cq_live,
+    output logic [NUM_PQ-1:0]              o_cq_dying,
+    output logic [NUM_PQ-1:0][QSIZE_W-1:0] o_cq_size,
+    output logic                           o_sq_create_valid,
+    output logic [  PQ_W-1:0]              o_sq_create_pq,
+    output logic                           o_cq_create_valid,
+    output logic [  PQ_W-1:0]              o_cq_create_pq
+);
+
+  logic        [NUM_PQ-1:0]              sq_live_r;
+  logic        [NUM_PQ-1:0]              sq_live_nxt;
+  logic        [NUM_PQ-1:0]              sq_del_r;
+  logic        [NUM_PQ-1:0]              sq_del_nxt;
+  logic        [NUM_PQ-1:0]              sq_dying_r;
+  logic        [NUM_PQ-1:0]              sq_dying_nxt;
+  logic        [NUM_PQ-1:0][QSIZE_W-1:0] sq_size_r;
+  logic        [NUM_PQ-1:0][QSIZE_W-1:0] sq_size_nxt;
+  logic        [NUM_PQ-1:0][   PQ_W-1:0] sq_cq_r;
+  logic        [NUM_PQ-1:0][   PQ_W-1:0] sq_cq_nxt;
+  logic        [NUM_PQ-1:0]              cq_live_r;
+  logic        [NUM_PQ-1:0]              cq_live_nxt;
+  logic        [NUM_PQ-1:0]              cq_dying_r;
+  logic        [NUM_PQ-1:0]              cq_dying_nxt;
+  logic        [NUM_PQ-1:0][QSIZE_W-1:0] cq_size_r;
+  logic        [NUM_PQ-1:0][QSIZE_W-1:0] cq_size_nxt;
+
+  logic                                  sq_create_r;
+  logic                                  sq_create_nxt;
+  logic        [  PQ_W-1:0]              sq_create_pq_r;
+  logic        [  PQ_W-1:0]              sq_create_pq_nxt;
+  logic                                  cq_create_r;
+  logic                                  cq_create_nxt;
+  logic        [  PQ_W-1:0]              cq_create_pq_r;
+  logic        [  PQ_W-1:0]              cq_create_pq_nxt;
+  logic                                  adm_sq_pend_r;
+  logic                                  adm_sq_pend_nxt;
+  logic                                  adm_cq_pend_r;
+  logic                                  adm_cq_pend_nxt;
+
+  ctrl_state_e                           ctrl_prev_r;
+  logic                                  adm_up;
+  logic                                  adm_on;
+  logic                                  in_reset;
+  logic                                  evt_fault;
+
+  // state after this cycle's done, which a command handed over now must see
+  logic                                  done_sq_gone;
+  logic                                  done_cq_gone;
+  logic                                  done_cq_back;
+  logic                                  done_live_sq;
+  logic                                  done_live_cq;
+  logic                                  done_del_sq;
+  logic                                  done_dying_cq;
+  logic                                  cmd_applied;
+
+  assign adm_up = ctrl_prev_r == CST_ENABLING && i_ctrl_state == CST_READY;
+  assign adm_on = i_ctrl_state == CST_READY || i_ctrl_state == CST_SHN_WAIT
+      || i_ctrl_state == CST_SHN_DONE;
+
+  // A command taken while the reset sequence of sqs_eru runs ends FLUSHED
+  // there, so it must not touch the table either.
+  assign in_reset = i_ctrl_state == CST_RESETTING;
+
+  assign evt_fault = i_evt_valid && i_evt_qid_valid && i_evt_sev == SEV_QUEUE && !i_evt_contained;
+
+  // done of an applied command
+  always_comb begin
+    done_sq_gone = 1'b0;
+    done_cq_gone = 1'b0;
+    done_cq_back = 1'b0;
+    if (i_done_fire && i_done_applied && i_done_result != RES_FLUSHED) begin
+      case (i_done_op)
+        OP_CREATE_SQ: done_sq_gone = i_done_result != RES_OK;
+        OP_CREATE_CQ: done_cq_gone = i_done_result != RES_OK;
+        OP_DELETE_SQ: done_sq_gone = 1'b1;
+        OP_DELETE_CQ: begin
+          done_cq_gone = i_done_result != RES_REFUSED;
+          done_cq_back = i_done_result == RES_REFUSED;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // does the command at the handshake change the table
+  always_comb begin
+    done_live_sq  = sq_live_r[i_cmd_pq] && !(done_sq_gone && i_done_pq == i_cmd_pq);
+    done_live_cq  = cq_live_r[i_cmd_pq] && !(done_cq_gone && i_done_pq == i_cmd_pq);
+    done_del_sq   = sq_del_r[i_cmd_pq];
+    done_dying_cq = cq_dying_r[i_cmd_pq] && !(done_cq_back && i_done_pq == i_cmd_pq);
+    cmd_applied   = 1'b0;
+    if (!in_reset) begin
+      case (i_cmd_op)
+        OP_CREATE_SQ: cmd_applied = !done_live_sq;
+        OP_CREATE_CQ: cmd_applied = !done_live_cq;
+        OP_DELETE_SQ: cmd_applied = done_live_sq && !done_del_sq;
+        OP_DELETE_CQ: cmd_applied = done_live_cq && !done_dying_cq;
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // table update
+  always_comb begin
+    sq_live_nxt      = sq_live_r;
+    sq_del_nxt       = sq_del_r;
+    sq_dying_nxt     = sq_dying_r;
+    sq_size_nxt      = sq_size_r;
+    sq_cq_nxt        = sq_cq_r;
+    cq_live_nxt      = cq_live_r;
+    cq_dying_nxt     = cq_dying_r;
+    cq_size_nxt      = cq_size_r;
+    sq_create_nxt    = 1'b0;
+    sq_create_pq_nxt = sq_create_pq_r;
+    cq_create_nxt    = 1'b0;
+    cq_create_pq_nxt = cq_create_pq_r;
+    adm_sq_pend_nxt  = adm_sq_pend_r;
+    adm_cq_pend_nxt  = adm_cq_pend_r;
+
+    // done first
+    if (done_sq_gone) begin
+      sq_live_nxt[i_done_pq]  = 1'b0;
+      sq_del_nxt[i_done_pq]   = 1'b0;
+      sq_dying_nxt[i_done_pq] = 1'b0;
+    end
+    if (done_cq_gone) begin
+      cq_live_nxt[i_done_pq]  = 1'b0;
+      cq_dying_nxt[i_done_pq] = 1'b0;
+    end
+    if (done_cq_back) begin
+      cq_dying_nxt[i_done_pq] = 1'b0;
+    end
+
+    // then the command handed over
+    if (i_cmd_fire && cmd_applied) begin
+      case (i_cmd_op)
+        OP_CREATE_SQ: begin
+          sq_live_nxt[i_cmd_pq]  = 1'b1;
+          sq_del_nxt[i_cmd_pq]   = 1'b0;
+          sq_dying_nxt[i_cmd_pq] = 1'b0;
+          sq_size_nxt[i_cmd_pq]  = i_cmd_size;
+          sq_cq_nxt[i_cmd_pq]    = i_cmd_cq;
+          sq_create_nxt          = 1'b1;
+          sq_create_pq_nxt       = i_cmd_pq;
+        end
+        OP_CREATE_CQ: begin
+          cq_live_nxt[i_cmd_pq]  = 1'b1;
+          cq_dying_nxt[i_cmd_pq] = 1'b0;
+          cq_size_nxt[i_cmd_pq]  = i_cmd_size;
+          cq_create_nxt          = 1'b1;
+          cq_create_pq_nxt       = i_cmd_pq;
+        end
+        OP_DELETE_SQ: begin
+          sq_del_nxt[i_cmd_pq]   = 1'b1;
+          sq_dying_nxt[i_cmd_pq] = 1'b1;
+        end
+        OP_DELETE_CQ: begin
+          cq_dying_nxt[i_cmd_pq] = 1'b1;
+        end
+        default: begin
+        end
+      endcase
+    end
+
+    // queue faults of sqs_eru
+    if (evt_fault && sq_live_nxt[i_evt_qid]) begin
+      sq_dying_nxt[i_evt_qid] = 1'b1;
+    end
+
+    // pf admin queues
+    // Their create pulses wait for a cycle without a command create, which
+    // can only coincide with the enable of sqs_eru in a corner.
+    if (adm_up) begin
+      sq_live_nxt[0]  = 1'b1;
+      sq_del_nxt[0]   = 1'b0;
+      sq_dying_nxt[0] = 1'b0;
+      sq_size_nxt[0]  = QSIZE_W'(i_adm_sq_size);
+      sq_cq_nxt[0]    = '0;
+      cq_live_nxt[0]  = 1'b1;
+      cq_dying_nxt[0] = 1'b0;
+      cq_size_nxt[0]  = QSIZE_W'(i_adm_cq_size);
+      adm_sq_pend_nxt = 1'b1;
+      adm_cq_pend_nxt = 1'b1;
+    end
+    if (adm_sq_pend_nxt && !sq_create_nxt) begin
+      sq_create_nxt    = 1'b1;
+      sq_create_pq_nxt = '0;
+      adm_sq_pend_nxt  = 1'b0;
+    end
+    if (adm_cq_pend_nxt && !cq_create_nxt) begin
+      cq_create_nxt    = 1'b1;
+      cq_create_pq_nxt = '0;
+      adm_cq_pend_nxt  = 1'b0;
+    end
+    if (!adm_on) begin
+      sq_live_nxt[0]  = 1'b0;
+      sq_del_nxt[0]   = 1'b0;
+      sq_dying_nxt[0] = 1'b0;
+      cq_live_nxt[0]  = 1'b0;
+      cq_dying_nxt[0] = 1'b0;
+    end
+
+    // queue clear of a controller reset
+    if (i_q_clear) begin
+      sq_live_nxt     = '0;
+      sq_del_nxt      = '0;
+      sq_dying_nxt    = '0;
+      cq_live_nxt     = '0;
+      cq_dying_nxt    = '0;
+      adm_sq_pend_nxt = 1'b0;
+      adm_cq_pend_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sq_live_r      <= '0;
+      sq_del_r       <= '0;
+      sq_dying_r     <= '0;
+      cq_live_r      <= '0;
+      cq_dying_r     <= '0;
+      sq_create_r    <= 1'b0;
+      sq_create_pq_r <= '0;
+      cq_create_r    <= 1'b0;
+      cq_create_pq_r <= '0;
+      adm_sq_pend_r  <= 1'b0;
+      adm_cq_pend_r  <= 1'b0;
+      ctrl_prev_r    <= sqs_pkg::CST_DISABLED;
+    end else begin
+      sq_live_r      <= sq_live_nxt;
+      sq_del_r       <= sq_del_nxt;
+      sq_dying_r     <= sq_dying_nxt;
+      cq_live_r      <= cq_live_nxt;
+      cq_dying_r     <= cq_dying_nxt;
+      sq_create_r    <= sq_create_nxt;
+      sq_create_pq_r <= sq_create_pq_nxt;
+      cq_create_r    <= cq_create_nxt;
+      cq_create_pq_r <= cq_create_pq_nxt;
+      adm_sq_pend_r  <= adm_sq_pend_nxt;
+      adm_cq_pend_r  <= adm_cq_pend_nxt;
+      ctrl_prev_r    <= i_ctrl_state;
+    end
+  end
+
+  // sizes and bindings are only read while the queue is live
+  always_ff @(posedge i_clk) begin
+    sq_size_r <= sq_size_nxt;
+    sq_cq_r   <= sq_cq_nxt;
+    cq_size_r <= cq_size_nxt;
+  end
+
+  assign o_cmd_applied     = cmd_applied;
+  assign o_sq_live         = sq_live_r;
+  assign o_sq_dying        = sq_dying_r;
+  assign o_sq_size         = sq_size_r;
+  assign o_sq_cq           = sq_cq_r;
+  assign o_cq_live         = cq_live_r;
+  assign o_cq_dying        = cq_dying_r;
+  assign o_cq_size         = cq_size_r;
+  assign o_sq_create_valid = sq_create_r;
+  assign o_sq_create_pq    = sq_create_pq_r;
+  assign o_cq_create_valid = cq_create_r;
+  assign o_cq_create_pq    = cq_create_pq_r;
+
+`ifndef SYNTHESIS
+  a_sq_dying_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (sq_dying_r & ~sq_live_r) == '0);
+  a_sq_del_dying :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (sq_del_r & ~sq_dying_r) == '0);
+  a_cq_dying_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cq_dying_r & ~cq_live_r) == '0);
+  a_admin_with_controller :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sq_live_r[0] || cq_live_r[0] |-> ctrl_prev_r == CST_READY || ctrl_prev_r == CST_SHN_WAIT
+      || ctrl_prev_r == CST_SHN_DONE);
+  a_create_pulses :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_sq_create_valid && o_sq_create_pq != '0 |-> o_sq_live[o_sq_create_pq])
+      and (o_cq_create_valid && o_cq_create_pq != '0 |-> o_cq_live[o_cq_create_pq]));
+  a_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_q_clear |=> o_sq_live == '0 && o_cq_live == '0);
+`endif
+
+endmodule
