@@ -2,6 +2,7 @@ sqs_vqm_pkg.sv
 sqs_vqm_map.sv
 sqs_vqm_host.sv
 sqs_vqm_sched.sv
+sqs_vqm_scan.sv
 sqs_vqm_fn.sv
 sqs_vqm_qtbl.sv
 sqs_vqm_cmd.sv

@@ -3,6 +3,22 @@ module sqs_vqm_fn
   import sqs_pkg::fw_result_e;
   import sqs_pkg::ctrl_state_e;
   import sqs_pkg::severity_e;
+  import sqs_pkg::OP_CREATE_SQ;
+  import sqs_pkg::OP_CREATE_CQ;
+  import sqs_pkg::OP_DELETE_SQ;
+  import sqs_pkg::OP_DELETE_CQ;
+  import sqs_pkg::RES_OK;
+  import sqs_pkg::CST_DISABLED;
+  import sqs_pkg::CST_READY;
+  import sqs_pkg::CST_SHN_WAIT;
+  import sqs_pkg::CST_SHN_DONE;
+  import sqs_pkg::CST_RESETTING;
+  import sqs_pkg::CST_FATAL;
+  import sqs_pkg::SEV_COMMAND;
+  import sqs_pkg::SEV_QUEUE;
+  import sqs_pkg::SHST_NORMAL;
+  import sqs_pkg::SHST_PROCESSING;
+  import sqs_pkg::SHST_COMPLETE;
   import sqs_vqm_pkg::*;
 (
     input logic i_clk,
@@ -52,18 +68,18 @@ module sqs_vqm_fn
     input logic [NUM_FN-1:0]             i_fw_idle,
 
     // engine commands
-    output logic                  o_ecmd_valid,
-    input  logic                  i_ecmd_ready,
-    output fw_op_e                o_ecmd_op,
-    output logic    [   FN_W-1:0] o_ecmd_fn,
-    output logic    [   PQ_W-1:0] o_ecmd_pq,
-    output logic    [   PQ_W-1:0] o_ecmd_cq,
-    output logic    [QSIZE_W-1:0] o_ecmd_size,
-    input  logic                  i_edone_valid,
-    input  fw_op_e                i_edone_op,
-    input  logic    [   FN_W-1:0] i_edone_fn,
-    input  logic    [   PQ_W-1:0] i_edone_pq,
-    input  fw_result_e            i_edone_result,
+    output logic                     o_ecmd_valid,
+    input  logic                     i_ecmd_ready,
+    output fw_op_e                   o_ecmd_op,
+    output logic       [   FN_W-1:0] o_ecmd_fn,
+    output logic       [   PQ_W-1:0] o_ecmd_pq,
+    output logic       [   PQ_W-1:0] o_ecmd_cq,
+    output logic       [QSIZE_W-1:0] o_ecmd_size,
+    input  logic                     i_edone_valid,
+    input  fw_op_e                   i_edone_op,
+    input  logic       [   FN_W-1:0] i_edone_fn,
+    input  logic       [   PQ_W-1:0] i_edone_pq,
+    input  fw_result_e               i_edone_result,
 
     // admin contexts
     output logic                  o_actx_valid,
@@ -85,5 +101,771 @@ module sqs_vqm_fn
     output fn_state_e [NUM_FN-1:0] o_fn_state,
     output logic                   o_fn_fatal
 );
+
+  localparam int FLR_STAGES = 2;
+  // engine commands of one vf not yet done: every ticket, both engine fifo
+  // entries and the offered one
+  localparam int ENG_OUT_W = HTICKET_W + 2;
+  localparam logic [1:0] SHN_NORMAL = 2'b01;
+  localparam logic [1:0] SHN_ABRUPT = 2'b10;
+
+  // what a vf is doing inside its state
+  typedef enum logic [3:0] {
+    JOB_IDLE      = 4'd0,
+    JOB_CREATE_CQ = 4'd1,
+    JOB_WAIT_CQ   = 4'd2,
+    JOB_CREATE_SQ = 4'd3,
+    JOB_WAIT_SQ   = 4'd4,
+    JOB_CONTEXT   = 4'd5,
+    JOB_OFFER     = 4'd6,
+    JOB_SHN       = 4'd7,
+    JOB_SETTLE    = 4'd8,
+    JOB_DELETE_SQ = 4'd9,
+    JOB_DRAIN     = 4'd10,
+    JOB_DELETE_CQ = 4'd11,
+    JOB_GONE      = 4'd12,
+    JOB_QUICK     = 4'd13
+  } job_e;
+
+  // vf view of the function table
+  logic         [    NUM_VF-1:0][     PQ_W-1:0] vf_base;
+  logic         [    NUM_VF-1:0][ PQ_CNT_W-1:0] vf_count;
+  logic         [    NUM_VF-1:0]                vf_online;
+  logic         [    NUM_VF-1:0]                vf_drained;
+  logic         [    NUM_VF-1:0]                vf_fw_idle;
+
+  // vf state
+  fn_state_e    [    NUM_VF-1:0]                state_r;
+  fn_state_e    [    NUM_VF-1:0]                state_nxt;
+  job_e         [    NUM_VF-1:0]                job_r;
+  job_e         [    NUM_VF-1:0]                job_nxt;
+  reset_cause_e [    NUM_VF-1:0]                cause_r;
+  reset_cause_e [    NUM_VF-1:0]                cause_nxt;
+  logic         [    NUM_VF-1:0][ PQ_CNT_W-1:0] cursor_r;
+  logic         [    NUM_VF-1:0][ PQ_CNT_W-1:0] cursor_nxt;
+  logic         [    NUM_VF-1:0][ENG_OUT_W-1:0] eng_out_r;
+  logic         [    NUM_VF-1:0][ENG_OUT_W-1:0] eng_out_nxt;
+  logic         [    NUM_VF-1:0][TIMEOUT_W-1:0] timer_r;
+  logic         [    NUM_VF-1:0][TIMEOUT_W-1:0] timer_nxt;
+  logic         [    NUM_VF-1:0]                empty_r;
+  logic         [    NUM_VF-1:0]                empty_nxt;
+  logic         [    NUM_VF-1:0]                stale_r;
+  logic         [    NUM_VF-1:0]                stale_nxt;
+  logic         [    NUM_VF-1:0]                settled;
+  logic         [    NUM_VF-1:0]                scan_req;
+  logic         [    NUM_VF-1:0]                scan_walk;
+  logic         [    NUM_VF-1:0]                scan_use_cq;
+  logic         [    NUM_VF-1:0]                scan_sel;
+  logic         [    NUM_VF-1:0]                load;
+  logic         [    NUM_VF-1:0]                fatal_end;
+  logic         [    NUM_VF-1:0]                quiet_nxt;
+
+  // vf levels
+  logic         [    NUM_VF-1:0]                rdy_r;
+  logic         [    NUM_VF-1:0]                cfs_r;
+  logic         [    NUM_VF-1:0][          1:0] shst_r;
+  logic         [    NUM_VF-1:0]                flr_ack_r;
+  logic         [    NUM_VF-1:0]                reg_clear_r;
+
+  // flr
+  logic         [    NUM_VF-1:0]                flr_sync;
+  logic         [    NUM_VF-1:0]                flr_prev_r;
+
+  // controller of sqs_eru
+  ctrl_state_e                                  ctrl_prev_r;
+  logic                                         ctrl_ready;
+  logic                                         all_off_now;
+  logic                                         all_offline_r;
+
+  // fatal events
+  logic                                         evt1_valid_r;
+  logic                                         evt1_contained_r;
+  logic         [      PQ_W-1:0]                evt1_qid_r;
+  logic                                         evt2_valid_r;
+  logic                                         evt2_contained_r;
+  logic         [      PQ_W-1:0]                evt2_qid_r;
+  logic         [      FN_W-1:0]                evt2_owner_r;
+  logic                                         evt2_fatal;
+  logic         [    NUM_VF-1:0]                fatal_hit_r;
+
+  // scan results
+  logic                                         res_valid;
+  logic         [      VF_W-1:0]                res_vf;
+  logic                                         res_pick_valid;
+  logic         [      PQ_W-1:0]                res_pick;
+  logic                                         res_sq_any;
+  logic                                         res_cq_any;
+  logic                                         res_busy_any;
+  logic                                         res_drained;
+  logic                                         res_settled;
+  job_e                                         res_job;
+  logic         [      PQ_W-1:0]                res_base;
+  logic         [ADM_SIZE_W-1:0]                res_asqs;
+  logic         [ADM_SIZE_W-1:0]                res_acqs;
+
+  // engine command port
+  logic                                         ecmd_free;
+  logic                                         ecmd_load;
+  logic                                         ecmd_valid_r;
+  fw_op_e                                       ecmd_op_r;
+  logic         [      FN_W-1:0]                ecmd_fn_r;
+  logic         [      PQ_W-1:0]                ecmd_pq_r;
+  logic         [      PQ_W-1:0]                ecmd_cq_r;
+  logic         [   QSIZE_W-1:0]                ecmd_size_r;
+
+  // admin contexts
+  logic         [    NUM_VF-1:0]                actx_req;
+  logic         [    NUM_VF-1:0]                actx_grant;
+  logic         [      VF_W-1:0]                actx_idx;
+  logic                                         actx_any;
+  logic                                         actx_free;
+  logic                                         actx_load;
+  logic                                         actx_fire;
+  logic                                         actx_valid_r;
+  logic         [      FN_W-1:0]                actx_fn_r;
+  logic         [      PQ_W-1:0]                actx_pq_r;
+  logic         [    ADDR_W-1:0]                actx_sq_base_r;
+  logic         [ADM_SIZE_W-1:0]                actx_sq_size_r;
+  logic         [    ADDR_W-1:0]                actx_cq_base_r;
+  logic         [ADM_SIZE_W-1:0]                actx_cq_size_r;
+
+  // per-function outputs
+  logic         [    NUM_FN-1:0]                db_ok_r;
+  logic         [    NUM_FN-1:0]                grant_ok_r;
+  logic         [    NUM_FN-1:0]                cpl_drop_r;
+  logic         [    NUM_FN-1:0]                cmd_ok_r;
+  fn_state_e    [    NUM_FN-1:0]                fn_state_r;
+  logic         [    NUM_FN-1:0]                quiet_r;
+  logic                                         fn_fatal_r;
+
+  logic                                         unused_inputs;
+
+  function automatic logic [2:0] cause_rank(reset_cause_e cause);
+    case (cause)
+      RC_FLR:               return 3'd4;
+      RC_DISABLE:           return 3'd3;
+      RC_FATAL, RC_OFFLINE: return 3'd2;
+      RC_SHN:               return 3'd1;
+      default:              return 3'd0;
+    endcase
+  endfunction
+
+  function automatic reset_cause_e first_cause(logic flr, logic cc_off, logic fatal, logic offline,
+                                               logic shn);
+    if (flr) return RC_FLR;
+    if (cc_off) return RC_DISABLE;
+    if (fatal) return RC_FATAL;
+    if (offline) return RC_OFFLINE;
+    if (shn) return RC_SHN;
+    return RC_NONE;
+  endfunction
+
+  function automatic fn_state_e end_state(reset_cause_e cause);
+    case (cause)
+      RC_FLR:     return FN_FLR_DONE;
+      RC_DISABLE: return FN_DISABLED;
+      RC_SHN:     return FN_SHN_DONE;
+      default:    return FN_FAILED;
+    endcase
+  endfunction
+
+  function automatic logic [PQ_CNT_W-1:0] pq_wide(logic [PQ_W-1:0] pq);
+    logic [PQ_CNT_W-1:0] wide;
+    wide = '0;
+    wide[PQ_W-1:0] = pq;
+    return wide;
+  endfunction
+
+  // function number of a vf index
+  function automatic logic [FN_W-1:0] vf_fn(logic [VF_W-1:0] vf);
+    logic [FN_W-1:0] fn;
+    fn = '0;
+    fn[VF_W-1:0] = vf;
+    return fn + 1'b1;
+  endfunction
+
+  for (genvar vf = 0; vf < NUM_VF; vf++) begin : g_view
+    assign vf_base[vf]    = i_fn_base[vf+1];
+    assign vf_count[vf]   = i_fn_count[vf+1];
+    assign vf_online[vf]  = i_fn_online[vf+1];
+    assign vf_drained[vf] = i_fn_inflight[vf+1] == '0;
+    assign vf_fw_idle[vf] = i_fw_idle[vf+1];
+    assign settled[vf]    = eng_out_r[vf] == '0;
+  end
+
+  sqs_sync #(
+      .STAGES     (FLR_STAGES),
+      .WIDTH      (NUM_VF),
+      .RESET_VALUE('0)
+  ) u_flr_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_async(i_vf_flr_req),
+      .o_sync (flr_sync)
+  );
+
+  // controller of sqs_eru leaving service takes every vf offline
+  assign ctrl_ready = i_ctrl_state == CST_READY;
+  assign all_off_now = (ctrl_prev_r == CST_READY || ctrl_prev_r == CST_SHN_WAIT
+      || ctrl_prev_r == CST_SHN_DONE) && (i_ctrl_state == CST_RESETTING
+      || i_ctrl_state == CST_FATAL);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl_prev_r   <= CST_DISABLED;
+      all_offline_r <= 1'b0;
+      flr_prev_r    <= '0;
+    end else begin
+      ctrl_prev_r   <= i_ctrl_state;
+      all_offline_r <= all_off_now;
+      flr_prev_r    <= flr_sync;
+    end
+  end
+
+  // fatal events: owner, then its admin queue
+  assign evt2_fatal = evt2_contained_r || evt2_qid_r == i_fn_base[evt2_owner_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt1_valid_r <= 1'b0;
+      evt2_valid_r <= 1'b0;
+      fatal_hit_r  <= '0;
+    end else begin
+      evt1_valid_r <= i_evt_valid && i_evt_qid_valid && 32'(i_evt_qid) < NUM_PQ
+          && (i_evt_contained || i_evt_sev == SEV_COMMAND || i_evt_sev == SEV_QUEUE);
+      evt2_valid_r <= evt1_valid_r && i_pq_owned[evt1_qid_r] && i_pq_owner[evt1_qid_r] != '0;
+      for (int vf = 0; vf < NUM_VF; vf++) begin
+        fatal_hit_r[vf] <= evt2_valid_r && evt2_fatal && evt2_owner_r == FN_W'(vf + 1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    evt1_contained_r <= i_evt_contained;
+    evt1_qid_r       <= i_evt_qid;
+    evt2_contained_r <= evt1_contained_r;
+    evt2_qid_r       <= evt1_qid_r;
+    evt2_owner_r     <= i_pq_owner[evt1_qid_r];
+  end
+
+  // look at one vf range per cycle
+  sqs_vqm_scan u_scan (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_kill      (i_q_clear),
+      .i_req       (scan_req),
+      .i_base      (vf_base),
+      .i_count     (vf_count),
+      .i_cursor    (cursor_r),
+      .i_walk      (scan_walk),
+      .i_use_cq    (scan_use_cq),
+      .i_drained   (vf_drained),
+      .i_settled   (settled),
+      .i_sq_live   (i_sq_live),
+      .i_cq_live   (i_cq_live),
+      .i_cq_busy   (i_cq_busy),
+      .o_sel       (scan_sel),
+      .o_valid     (res_valid),
+      .o_vf        (res_vf),
+      .o_pick_valid(res_pick_valid),
+      .o_pick      (res_pick),
+      .o_sq_any    (res_sq_any),
+      .o_cq_any    (res_cq_any),
+      .o_busy_any  (res_busy_any),
+      .o_drained   (res_drained),
+      .o_settled   (res_settled)
+  );
+
+  // vf state machines
+  for (genvar vf = 0; vf < NUM_VF; vf++) begin : g_vf
+    logic               offline;
+    logic               cc_en;
+    logic         [1:0] cc_shn;
+    logic               flr_rise;
+    logic               edone_hit;
+    logic               apply;
+    logic               actx_taken;
+    logic               changed;
+    logic               finish;
+    logic               clear_hit;
+    logic               empty_set;
+    logic               quiet_cand;
+    reset_cause_e       trig;
+    reset_cause_e       cause_now;
+
+    assign offline    = !vf_online[vf] || all_off_now;
+    assign cc_en      = i_vf_cc_en[vf];
+    assign cc_shn     = i_vf_cc_shn[vf];
+    assign flr_rise   = flr_sync[vf] && !flr_prev_r[vf];
+    assign edone_hit  = i_edone_valid && i_edone_fn == FN_W'(vf + 1);
+    assign apply      = res_valid && res_vf == VF_W'(vf) && !stale_r[vf];
+    assign actx_taken = actx_fire && actx_fn_r == FN_W'(vf + 1);
+
+    // triggers this cycle, by rank
+    always_comb begin
+      case (state_r[vf])
+        FN_ENABLING, FN_READY, FN_SHN_WAIT: begin
+          trig = first_cause(
+            flr_rise,
+            !cc_en,
+            fatal_hit_r[vf],
+            offline,
+            state_r[vf] != FN_ENABLING && cc_shn == SHN_ABRUPT
+          );
+        end
+        FN_RESETTING: trig = first_cause(flr_rise, !cc_en, fatal_hit_r[vf], offline, 1'b0);
+        FN_SHN_DONE: trig = first_cause(flr_rise, !cc_en, 1'b0, offline, 1'b0);
+        FN_FAILED: trig = first_cause(flr_rise, !cc_en, 1'b0, 1'b0, 1'b0);
+        FN_DISABLED: trig = first_cause(flr_rise, 1'b0, 1'b0, 1'b0, 1'b0);
+        default: trig = RC_NONE;
+      endcase
+      cause_now = (cause_rank(trig) > cause_rank(cause_r[vf])) ? trig : cause_r[vf];
+    end
+
+    always_comb begin
+      state_nxt[vf]  = state_r[vf];
+      job_nxt[vf]    = job_r[vf];
+      cause_nxt[vf]  = cause_r[vf];
+      cursor_nxt[vf] = cursor_r[vf];
+      timer_nxt[vf]  = timer_r[vf];
+      finish         = 1'b0;
+      empty_set      = 1'b0;
+      load[vf]       = 1'b0;
+      fatal_end[vf]  = 1'b0;
+
+      // triggers and waits that need no look at the range
+      if (state_r[vf] == FN_RESETTING) begin
+        cause_nxt[vf] = cause_now;
+        if ((job_r[vf] == JOB_SETTLE || job_r[vf] == JOB_QUICK) && vf_fw_idle[vf] && settled[vf])
+        begin
+          if (job_r[vf] == JOB_QUICK) begin
+            finish = 1'b1;
+          end else begin
+            job_nxt[vf]    = JOB_DELETE_SQ;
+            cursor_nxt[vf] = pq_wide(vf_base[vf]);
+          end
+        end
+      end else if (trig != RC_NONE) begin
+        state_nxt[vf] = FN_RESETTING;
+        cause_nxt[vf] = trig;
+        job_nxt[vf]   = (state_r[vf] == FN_FAILED && trig == RC_DISABLE) ? JOB_QUICK : JOB_SETTLE;
+      end else begin
+        case (state_r[vf])
+          FN_DISABLED: begin
+            if (cc_en && settled[vf]) begin
+              if (offline || vf_count[vf] == '0 || !ctrl_ready) begin
+                state_nxt[vf] = FN_FAILED;
+              end else begin
+                state_nxt[vf] = FN_ENABLING;
+                job_nxt[vf]   = JOB_CREATE_CQ;
+              end
+            end
+          end
+
+          FN_ENABLING: begin
+            case (job_r[vf])
+              JOB_WAIT_CQ, JOB_WAIT_SQ: begin
+                if (edone_hit && i_edone_op == (job_r[vf] == JOB_WAIT_CQ ? OP_CREATE_CQ
+                                                                          : OP_CREATE_SQ)) begin
+                  if (i_edone_result != RES_OK) begin
+                    // a failed enable ends like a vf taken offline
+                    state_nxt[vf] = FN_RESETTING;
+                    cause_nxt[vf] = RC_OFFLINE;
+                    job_nxt[vf]   = JOB_SETTLE;
+                  end else begin
+                    job_nxt[vf] = (job_r[vf] == JOB_WAIT_CQ) ? JOB_CREATE_SQ : JOB_CONTEXT;
+                  end
+                end
+              end
+              JOB_CONTEXT: begin
+                if (actx_load && actx_grant[vf]) begin
+                  job_nxt[vf] = JOB_OFFER;
+                end
+              end
+              JOB_OFFER: begin
+                if (actx_taken) begin
+                  state_nxt[vf] = FN_READY;
+                  job_nxt[vf]   = JOB_IDLE;
+                end
+              end
+              default: begin
+              end
+            endcase
+          end
+
+          FN_READY: begin
+            if (cc_shn == SHN_NORMAL) begin
+              state_nxt[vf] = FN_SHN_WAIT;
+              job_nxt[vf]   = JOB_SHN;
+              timer_nxt[vf] = i_shn_timeout;
+            end
+          end
+
+          FN_SHN_WAIT: begin
+            if (timer_r[vf] == '0) begin
+              state_nxt[vf] = FN_RESETTING;
+              cause_nxt[vf] = RC_SHN;
+              job_nxt[vf]   = JOB_SETTLE;
+            end else begin
+              timer_nxt[vf] = timer_r[vf] - 1'b1;
+            end
+          end
+
+          FN_FLR_DONE: begin
+            if (!flr_sync[vf]) begin
+              state_nxt[vf] = FN_DISABLED;
+            end
+          end
+
+          default: begin
+          end
+        endcase
+      end
+
+      // queue clear ends every reset under way
+      clear_hit = i_q_clear && (trig != RC_NONE || state_r[vf] == FN_RESETTING
+          || state_r[vf] == FN_ENABLING || state_r[vf] == FN_READY
+          || state_r[vf] == FN_SHN_WAIT || state_r[vf] == FN_SHN_DONE);
+      if (clear_hit) begin
+        state_nxt[vf] = (cause_now == RC_FLR) ? FN_FLR_DONE : cc_en ? FN_FAILED : FN_DISABLED;
+        job_nxt[vf]   = JOB_IDLE;
+        cause_nxt[vf] = RC_NONE;
+        finish        = 1'b0;
+      end
+
+      changed = state_nxt[vf] != state_r[vf] || job_nxt[vf] != job_r[vf] || finish;
+
+      // look at the range
+      if (apply && !changed) begin
+        case (job_r[vf])
+          JOB_CREATE_CQ, JOB_CREATE_SQ: begin
+            if (ecmd_free) begin
+              load[vf]    = 1'b1;
+              job_nxt[vf] = (job_r[vf] == JOB_CREATE_CQ) ? JOB_WAIT_CQ : JOB_WAIT_SQ;
+            end
+          end
+
+          JOB_DELETE_SQ, JOB_DELETE_CQ: begin
+            if (!res_pick_valid) begin
+              job_nxt[vf] = (job_r[vf] == JOB_DELETE_SQ) ? JOB_DRAIN : JOB_GONE;
+            end else if (ecmd_free) begin
+              load[vf]       = 1'b1;
+              cursor_nxt[vf] = pq_wide(res_pick) + 1'b1;
+            end
+          end
+
+          // A delete that sqs_eru did not carry out leaves its queue, so the
+          // walk starts again once every command of the vf is done.
+          JOB_DRAIN: begin
+            if (!res_sq_any && res_drained && !res_busy_any) begin
+              job_nxt[vf]    = JOB_DELETE_CQ;
+              cursor_nxt[vf] = pq_wide(vf_base[vf]);
+            end else if (res_sq_any && res_settled) begin
+              job_nxt[vf]    = JOB_DELETE_SQ;
+              cursor_nxt[vf] = pq_wide(vf_base[vf]);
+            end
+          end
+
+          JOB_GONE: begin
+            if (!res_cq_any) begin
+              finish = 1'b1;
+            end else if (res_settled) begin
+              job_nxt[vf]    = JOB_DELETE_CQ;
+              cursor_nxt[vf] = pq_wide(vf_base[vf]);
+            end
+          end
+
+          JOB_SHN: begin
+            if (res_drained && !res_busy_any) begin
+              state_nxt[vf] = FN_RESETTING;
+              cause_nxt[vf] = RC_SHN;
+              job_nxt[vf]   = JOB_SETTLE;
+            end
+          end
+
+          default: empty_set = !res_sq_any && !res_cq_any;
+        endcase
+      end
+
+      // end of a teardown
+      if (finish) begin
+        state_nxt[vf] = end_state(cause_now);
+        job_nxt[vf]   = JOB_IDLE;
+        cause_nxt[vf] = RC_NONE;
+        fatal_end[vf] = apply && cause_now == RC_FATAL;
+      end
+
+      eng_out_nxt[vf] = eng_out_r[vf] + ENG_OUT_W'(load[vf]) - ENG_OUT_W'(edone_hit);
+      stale_nxt[vf] = changed || (stale_r[vf] && !scan_sel[vf]);
+
+      quiet_cand      = !vf_online[vf] && (state_nxt[vf] == FN_DISABLED
+          || state_nxt[vf] == FN_FAILED || state_nxt[vf] == FN_FLR_DONE);
+      empty_nxt[vf] = quiet_cand && (empty_r[vf] || empty_set);
+      quiet_nxt[vf] = empty_nxt[vf] && vf_fw_idle[vf] && eng_out_nxt[vf] == '0;
+    end
+
+    // a look is asked for while the job needs one
+    always_comb begin
+      case (job_r[vf])
+        JOB_CREATE_CQ, JOB_CREATE_SQ, JOB_DELETE_SQ, JOB_DRAIN, JOB_DELETE_CQ, JOB_GONE, JOB_SHN:
+        scan_req[vf] = 1'b1;
+        JOB_IDLE:
+        scan_req[vf] = !empty_r[vf] && !vf_online[vf] && (state_r[vf] == FN_DISABLED
+            || state_r[vf] == FN_FAILED || state_r[vf] == FN_FLR_DONE);
+        default: scan_req[vf] = 1'b0;
+      endcase
+      scan_walk[vf]   = job_r[vf] == JOB_DELETE_SQ || job_r[vf] == JOB_DELETE_CQ;
+      scan_use_cq[vf] = job_r[vf] == JOB_DELETE_CQ;
+      actx_req[vf]    = job_r[vf] == JOB_CONTEXT;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        state_r[vf]      <= FN_DISABLED;
+        job_r[vf]        <= JOB_IDLE;
+        cause_r[vf]      <= RC_NONE;
+        cursor_r[vf]     <= '0;
+        eng_out_r[vf]    <= '0;
+        timer_r[vf]      <= '0;
+        empty_r[vf]      <= 1'b0;
+        stale_r[vf]      <= 1'b0;
+        rdy_r[vf]        <= 1'b0;
+        cfs_r[vf]        <= 1'b0;
+        shst_r[vf]       <= SHST_NORMAL;
+        flr_ack_r[vf]    <= 1'b0;
+        reg_clear_r[vf]  <= 1'b0;
+        db_ok_r[vf+1]    <= 1'b0;
+        grant_ok_r[vf+1] <= 1'b0;
+        cpl_drop_r[vf+1] <= 1'b1;
+        cmd_ok_r[vf+1]   <= 1'b0;
+        fn_state_r[vf+1] <= FN_DISABLED;
+        quiet_r[vf+1]    <= 1'b0;
+      end else begin
+        state_r[vf]   <= state_nxt[vf];
+        job_r[vf]     <= job_nxt[vf];
+        cause_r[vf]   <= cause_nxt[vf];
+        cursor_r[vf]  <= cursor_nxt[vf];
+        eng_out_r[vf] <= eng_out_nxt[vf];
+        timer_r[vf]   <= timer_nxt[vf];
+        empty_r[vf]   <= empty_nxt[vf];
+        stale_r[vf]   <= stale_nxt[vf];
+        // a teardown holds the levels of the state before it
+        if (state_nxt[vf] != FN_RESETTING) begin
+          rdy_r[vf] <= state_nxt[vf] == FN_READY || state_nxt[vf] == FN_SHN_WAIT
+              || state_nxt[vf] == FN_SHN_DONE;
+          cfs_r[vf] <= state_nxt[vf] == FN_FAILED;
+          shst_r[vf] <= (state_nxt[vf] == FN_SHN_WAIT) ? SHST_PROCESSING
+              : (state_nxt[vf] == FN_SHN_DONE) ? SHST_COMPLETE : SHST_NORMAL;
+        end
+        flr_ack_r[vf] <= state_nxt[vf] == FN_FLR_DONE;
+        reg_clear_r[vf] <= state_nxt[vf] == FN_FLR_DONE && state_r[vf] != FN_FLR_DONE;
+        db_ok_r[vf+1] <= state_nxt[vf] == FN_READY || state_nxt[vf] == FN_SHN_WAIT;
+        grant_ok_r[vf+1] <= state_nxt[vf] == FN_READY;
+        cpl_drop_r[vf+1] <= !(state_nxt[vf] == FN_READY || state_nxt[vf] == FN_SHN_WAIT);
+        cmd_ok_r[vf+1] <= state_nxt[vf] == FN_READY;
+        fn_state_r[vf+1] <= state_nxt[vf];
+        quiet_r[vf+1] <= quiet_nxt[vf];
+      end
+    end
+  end
+
+  // engine command of the vf that was looked at
+  assign ecmd_free = !ecmd_valid_r || i_ecmd_ready;
+  assign ecmd_load = |load;
+  assign res_job   = job_r[res_vf];
+  assign res_base  = vf_base[res_vf];
+  assign res_asqs  = i_vf_asqs[res_vf];
+  assign res_acqs  = i_vf_acqs[res_vf];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecmd_valid_r <= 1'b0;
+    end else if (ecmd_load) begin
+      ecmd_valid_r <= 1'b1;
+    end else if (i_ecmd_ready) begin
+      ecmd_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ecmd_load) begin
+      ecmd_fn_r <= vf_fn(res_vf);
+      ecmd_cq_r <= res_base;
+      case (res_job)
+        JOB_CREATE_CQ: begin
+          ecmd_op_r   <= OP_CREATE_CQ;
+          ecmd_pq_r   <= res_base;
+          ecmd_size_r <= QSIZE_W'(res_acqs);
+        end
+        JOB_CREATE_SQ: begin
+          ecmd_op_r   <= OP_CREATE_SQ;
+          ecmd_pq_r   <= res_base;
+          ecmd_size_r <= QSIZE_W'(res_asqs);
+        end
+        JOB_DELETE_SQ: begin
+          ecmd_op_r   <= OP_DELETE_SQ;
+          ecmd_pq_r   <= res_pick;
+          ecmd_size_r <= '0;
+        end
+        default: begin
+          ecmd_op_r   <= OP_DELETE_CQ;
+          ecmd_pq_r   <= res_pick;
+          ecmd_size_r <= '0;
+        end
+      endcase
+    end
+  end
+
+  // admin contexts, one vf at a time
+  assign actx_free = !actx_valid_r || i_actx_ready;
+  assign actx_fire = actx_valid_r && i_actx_ready;
+  assign actx_load = actx_free && actx_any;
+
+  sqs_rr_arb #(
+      .N(NUM_VF)
+  ) u_actx_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (actx_req),
+      .i_advance  (actx_free),
+      .o_grant    (actx_grant),
+      .o_grant_idx(actx_idx),
+      .o_any      (actx_any)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      actx_valid_r <= 1'b0;
+    end else if (actx_load) begin
+      actx_valid_r <= 1'b1;
+    end else if (i_actx_ready) begin
+      actx_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (actx_load) begin
+      actx_fn_r      <= vf_fn(actx_idx);
+      actx_pq_r      <= vf_base[actx_idx];
+      actx_sq_base_r <= i_vf_asq[actx_idx];
+      actx_sq_size_r <= i_vf_asqs[actx_idx];
+      actx_cq_base_r <= i_vf_acq[actx_idx];
+      actx_cq_size_r <= i_vf_acqs[actx_idx];
+    end
+  end
+
+  // the pf follows the controller of sqs_eru
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      db_ok_r[0]    <= 1'b0;
+      grant_ok_r[0] <= 1'b0;
+      cpl_drop_r[0] <= 1'b0;
+      cmd_ok_r[0]   <= 1'b0;
+      fn_state_r[0] <= FN_DISABLED;
+      quiet_r[0]    <= 1'b0;
+      fn_fatal_r    <= 1'b0;
+    end else begin
+      db_ok_r[0]    <= ctrl_ready || i_ctrl_state == CST_SHN_WAIT;
+      grant_ok_r[0] <= ctrl_ready;
+      cpl_drop_r[0] <= 1'b0;
+      cmd_ok_r[0]   <= ctrl_ready;
+      fn_state_r[0] <= ctrl_ready ? FN_READY : FN_DISABLED;
+      quiet_r[0]    <= i_ctrl_state == CST_DISABLED;
+      fn_fatal_r    <= |fatal_end;
+    end
+  end
+
+  assign o_vf_reg_clear = reg_clear_r;
+  assign o_vf_flr_ack = flr_ack_r;
+  assign o_vf_csts_rdy = rdy_r;
+  assign o_vf_csts_cfs = cfs_r;
+  assign o_vf_csts_shst = shst_r;
+  assign o_all_offline = all_offline_r;
+  assign o_fn_quiet = quiet_r;
+  assign o_ecmd_valid = ecmd_valid_r;
+  assign o_ecmd_op = ecmd_op_r;
+  assign o_ecmd_fn = ecmd_fn_r;
+  assign o_ecmd_pq = ecmd_pq_r;
+  assign o_ecmd_cq = ecmd_cq_r;
+  assign o_ecmd_size = ecmd_size_r;
+  assign o_actx_valid = actx_valid_r;
+  assign o_actx_fn = actx_fn_r;
+  assign o_actx_pq = actx_pq_r;
+  assign o_actx_sq_base = actx_sq_base_r;
+  assign o_actx_sq_size = actx_sq_size_r;
+  assign o_actx_cq_base = actx_cq_base_r;
+  assign o_actx_cq_size = actx_cq_size_r;
+  assign o_fn_db_ok = db_ok_r;
+  assign o_fn_grant_ok = grant_ok_r;
+  assign o_fn_cpl_drop = cpl_drop_r;
+  assign o_fn_cmd_ok = cmd_ok_r;
+  assign o_fn_state = fn_state_r;
+  assign o_fn_fatal = fn_fatal_r;
+
+  // The teardown waits on the live bits alone, and the pf entries of the
+  // table are not needed here.
+  assign unused_inputs = ^{i_sq_dying, i_cq_dying, i_edone_pq, i_fn_online[0], i_fn_count[0],
+                           i_fn_inflight[0], i_fw_idle[0]};
+
+`ifndef SYNTHESIS
+  logic [NUM_VF-1:0] queues_gone;
+  always_comb begin
+    for (int vf = 0; vf < NUM_VF; vf++) begin
+      queues_gone[vf] = 1'b1;
+      for (int pq = 0; pq < NUM_PQ; pq++) begin
+        if (32'(vf_base[vf]) <= unsigned'(pq)
+            && unsigned'(pq) < 32'(vf_base[vf]) + 32'(vf_count[vf])
+            && (i_sq_live[pq] || i_cq_live[pq])) begin
+          queues_gone[vf] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // handshakes
+  a_ecmd_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ecmd_valid && !i_ecmd_ready |=> o_ecmd_valid && $stable(
+      {o_ecmd_op, o_ecmd_fn, o_ecmd_pq, o_ecmd_cq, o_ecmd_size}
+  ));
+  a_actx_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_actx_valid && !i_actx_ready |=> o_actx_valid && $stable(
+      {o_actx_fn, o_actx_pq, o_actx_sq_base, o_actx_sq_size, o_actx_cq_base, o_actx_cq_size}
+  ));
+  a_quiet_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_ecmd_valid && !o_actx_valid && !o_fn_fatal
+      && o_vf_flr_ack == '0 && o_vf_csts_rdy == '0);
+  a_pulses_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_fn_fatal |=> !o_fn_fatal) and (o_all_offline |=> !o_all_offline));
+
+  for (genvar vf = 0; vf < NUM_VF; vf++) begin : g_check
+    a_rdy_cfs :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(o_vf_csts_rdy[vf] && o_vf_csts_cfs[vf]));
+    a_ack_after_teardown :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+        o_vf_flr_ack[vf]
+    ) && !$past(
+        i_q_clear
+    ) |-> queues_gone[vf]);
+    a_ack_in_handshake :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_vf_flr_ack[vf] |-> state_r[vf] == FN_FLR_DONE);
+    a_end_after_teardown :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[vf] == FN_RESETTING && state_nxt[vf] != FN_RESETTING && !i_q_clear
+        && job_r[vf] != JOB_QUICK |-> queues_gone[vf] && vf_drained[vf]);
+    a_cause_in_reset :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[vf] == FN_RESETTING |-> cause_r[vf] != RC_NONE);
+    a_engine_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_edone_valid && i_edone_fn == FN_W'(vf + 1) |-> eng_out_r[vf] != '0);
+    a_engine_count_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&eng_out_r[vf]));
+  end
+`endif
 
 endmodule

@@ -1,0 +1,208 @@
+module sqs_vqm_scan
+  import sqs_vqm_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_kill,
+
+    // vfs asking for a look at their range
+    input logic [NUM_VF-1:0]               i_req,
+    input logic [NUM_VF-1:0][    PQ_W-1:0] i_base,
+    input logic [NUM_VF-1:0][PQ_CNT_W-1:0] i_count,
+    input logic [NUM_VF-1:0][PQ_CNT_W-1:0] i_cursor,
+    input logic [NUM_VF-1:0]               i_walk,
+    input logic [NUM_VF-1:0]               i_use_cq,
+    input logic [NUM_VF-1:0]               i_drained,
+    input logic [NUM_VF-1:0]               i_settled,
+
+    // queues
+    input logic [NUM_PQ-1:0] i_sq_live,
+    input logic [NUM_PQ-1:0] i_cq_live,
+    input logic [NUM_PQ-1:0] i_cq_busy,
+
+    // vf taken for a look, and the result three cycles later
+    output logic [NUM_VF-1:0] o_sel,
+    output logic              o_valid,
+    output logic [  VF_W-1:0] o_vf,
+    output logic              o_pick_valid,
+    output logic [  PQ_W-1:0] o_pick,
+    output logic              o_sq_any,
+    output logic              o_cq_any,
+    output logic              o_busy_any,
+    output logic              o_drained,
+    output logic              o_settled
+);
+
+  localparam int END_W = PQ_CNT_W + 1;
+
+  // select
+  logic [  NUM_VF-1:0] busy_r;
+  logic [  NUM_VF-1:0] busy_nxt;
+  logic [  NUM_VF-1:0] req;
+  logic [  NUM_VF-1:0] grant;
+  logic [    VF_W-1:0] grant_idx;
+  logic                grant_any;
+  logic                sel_valid_r;
+  logic [  NUM_VF-1:0] sel_r;
+  logic [    VF_W-1:0] sel_idx_r;
+
+  // range mask
+  logic [    PQ_W-1:0] sel_base;
+  logic [PQ_CNT_W-1:0] sel_count;
+  logic [PQ_CNT_W-1:0] sel_cursor;
+  logic                sel_walk;
+  logic                sel_use_cq;
+  logic [PQ_CNT_W-1:0] range_lo;
+  logic [   END_W-1:0] range_hi;
+  logic [  NUM_PQ-1:0] range;
+  logic                mask_valid_r;
+  logic [  NUM_PQ-1:0] mask_r;
+  logic [  NUM_VF-1:0] mask_sel_r;
+  logic [    VF_W-1:0] mask_idx_r;
+  logic                mask_use_cq_r;
+
+  // reduce
+  logic [  NUM_PQ-1:0] sq_in;
+  logic [  NUM_PQ-1:0] cq_in;
+  logic [  NUM_PQ-1:0] walk_in;
+  logic [  NUM_PQ-1:0] below;
+  logic [  NUM_PQ-1:0] first;
+  logic [    PQ_W-1:0] first_idx;
+  logic                res_valid_r;
+  logic [    VF_W-1:0] res_vf_r;
+  logic                res_pick_valid_r;
+  logic [    PQ_W-1:0] res_pick_r;
+  logic                res_sq_any_r;
+  logic                res_cq_any_r;
+  logic                res_busy_any_r;
+  logic                res_drained_r;
+  logic                res_settled_r;
+
+  // one look per vf at a time
+  assign req = i_req & ~busy_r & {NUM_VF{!i_kill}};
+
+  sqs_rr_arb #(
+      .N(NUM_VF)
+  ) u_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (req),
+      .i_advance  (1'b1),
+      .o_grant    (grant),
+      .o_grant_idx(grant_idx),
+      .o_any      (grant_any)
+  );
+
+  always_comb begin
+    busy_nxt = busy_r | grant;
+    if (res_valid_r) begin
+      busy_nxt[res_vf_r] = 1'b0;
+    end
+    if (i_kill) begin
+      busy_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r       <= '0;
+      sel_valid_r  <= 1'b0;
+      mask_valid_r <= 1'b0;
+      res_valid_r  <= 1'b0;
+    end else begin
+      busy_r       <= busy_nxt;
+      sel_valid_r  <= grant_any;
+      mask_valid_r <= sel_valid_r && !i_kill;
+      res_valid_r  <= mask_valid_r && !i_kill;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sel_r     <= grant;
+    sel_idx_r <= grant_idx;
+  end
+
+  // range of the selected vf, from its cursor while it walks
+  always_comb begin
+    sel_base   = '0;
+    sel_count  = '0;
+    sel_cursor = '0;
+    sel_walk   = 1'b0;
+    sel_use_cq = 1'b0;
+    for (int vf = 0; vf < NUM_VF; vf++) begin
+      sel_base |= sel_r[vf] ? i_base[vf] : '0;
+      sel_count |= sel_r[vf] ? i_count[vf] : '0;
+      sel_cursor |= sel_r[vf] ? i_cursor[vf] : '0;
+      sel_walk |= sel_r[vf] && i_walk[vf];
+      sel_use_cq |= sel_r[vf] && i_use_cq[vf];
+    end
+    range_lo = '0;
+    range_lo[PQ_W-1:0] = sel_base;
+    if (sel_walk) begin
+      range_lo = sel_cursor;
+    end
+    range_hi = END_W'(sel_base) + END_W'(sel_count);
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      range[pq] = 32'(range_lo) <= unsigned'(pq) && unsigned'(pq) < 32'(range_hi);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mask_r        <= range;
+    mask_sel_r    <= sel_r;
+    mask_idx_r    <= sel_idx_r;
+    mask_use_cq_r <= sel_use_cq;
+  end
+
+  // lowest live queue of the range, and what is left in it
+  assign sq_in   = i_sq_live & mask_r;
+  assign cq_in   = i_cq_live & mask_r;
+  assign walk_in = mask_use_cq_r ? cq_in : sq_in;
+
+  always_comb begin
+    below = walk_in;
+    for (int shift = 1; shift < NUM_PQ; shift *= 2) begin
+      below |= below << shift;
+    end
+    first     = walk_in & ~(below << 1);
+    first_idx = '0;
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      first_idx |= first[pq] ? PQ_W'(unsigned'(pq)) : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    res_vf_r         <= mask_idx_r;
+    res_pick_valid_r <= |walk_in;
+    res_pick_r       <= first_idx;
+    res_sq_any_r     <= |sq_in;
+    res_cq_any_r     <= |cq_in;
+    res_busy_any_r   <= |(i_cq_busy & mask_r);
+    res_drained_r    <= |(i_drained & mask_sel_r);
+    res_settled_r    <= |(i_settled & mask_sel_r);
+  end
+
+  assign o_sel        = grant;
+  assign o_valid      = res_valid_r;
+  assign o_vf         = res_vf_r;
+  assign o_pick_valid = res_pick_valid_r;
+  assign o_pick       = res_pick_r;
+  assign o_sq_any     = res_sq_any_r;
+  assign o_cq_any     = res_cq_any_r;
+  assign o_busy_any   = res_busy_any_r;
+  assign o_drained    = res_drained_r;
+  assign o_settled    = res_settled_r;
+
+`ifndef SYNTHESIS
+  a_sel_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_valid_r |-> $onehot(sel_r));
+  a_one_look_per_vf :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & busy_r) == '0);
+  a_result_was_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> busy_r[o_vf]);
+  a_pick_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mask_valid_r && |walk_in |-> mask_r[first_idx] && walk_in[first_idx]);
+`endif
+
+endmodule
