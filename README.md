@@ -236,3 +236,10 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
   A machine with 2 cores will take several times as long.
 - Four lines and seven branches of the RTL are not reached by any test; they
   are listed in [doc/coverage.rst](doc/coverage.rst).
+- In `sqs_vqm`, an engine command of a VF that is still in the command path
+  when a controller reset of Squaresail-ERU ends the VF's reset is handed over
+  later. If the reset sequence has already ended by then, a create is carried
+  out for a VF that is now FAILED, and CC.EN falling in FAILED, which takes a
+  single cycle, does not delete that queue.
+- The unit tests of `sqs_vqm_fn` and `sqs_vqm_cmd` run at the default sizes
+  only, and the timing of both units has not yet been measured by synthesis.
