@@ -94,11 +94,11 @@ module sqs_vqm_cmd
   // a checked firmware command
   typedef struct packed {
     fw_op_e                 op;
-    logic [FN_W-1:0]        fn;
+    logic [FN_ARG_W-1:0]    fn;
     logic [PQ_W-1:0]        pq;
     logic [PQ_W-1:0]        cq;
     logic [QSIZE_W-1:0]     size;
-    logic [PQ_W-1:0]        vqid;
+    logic [VQID_ARG_W-1:0]  vqid;
     logic [FW_TICKET_W-1:0] ticket;
   } fw_hcmd_t;
 
@@ -122,11 +122,16 @@ module sqs_vqm_cmd
   typedef struct packed {
     logic                   engine;
     fw_op_e                 op;
-    logic [FN_W-1:0]        fn;
+    logic [FN_ARG_W-1:0]    fn;
     logic [PQ_W-1:0]        pq;
-    logic [PQ_W-1:0]        vqid;
+    logic [VQID_ARG_W-1:0]  vqid;
     logic [FW_TICKET_W-1:0] ticket;
   } tkt_t;
+
+  function automatic logic [FN_ARG_W-1:0] fn_arg(logic [FN_W-1:0] fn);
+    fn_arg = '0;
+    fn_arg[FN_W-1:0] = fn;
+  endfunction
 
   // firmware command fifo
   logic                                             cmd_head_valid;
@@ -233,7 +238,7 @@ module sqs_vqm_cmd
 
   // checks, in the specified order
   assign chk_fn_known = 32'(chk_r.fn) <= NUM_VF;
-  assign chk_fn       = chk_fn_known ? chk_r.fn : '0;
+  assign chk_fn       = chk_fn_known ? chk_r.fn[FN_W-1:0] : '0;
   assign chk_base     = i_fn_base[chk_fn];
   assign chk_count    = i_fn_count[chk_fn];
   assign chk_cmd_ok   = i_fn_cmd_ok[chk_fn];
@@ -294,8 +299,8 @@ module sqs_vqm_cmd
     if (chk_move && chk_pass) begin
       fwq_r.op     <= chk_r.op;
       fwq_r.fn     <= chk_r.fn;
-      fwq_r.pq     <= chk_base + chk_r.vqid;
-      fwq_r.cq     <= chk_base + chk_r.cq_vqid;
+      fwq_r.pq     <= chk_base + chk_r.vqid[PQ_W-1:0];
+      fwq_r.cq     <= chk_base + chk_r.cq_vqid[PQ_W-1:0];
       fwq_r.size   <= chk_r.size;
       fwq_r.vqid   <= chk_r.vqid;
       fwq_r.ticket <= chk_r.ticket;
@@ -337,7 +342,7 @@ module sqs_vqm_cmd
   assign eng_tkt = '{
           engine: 1'b1,
           op: eng_head.op,
-          fn: eng_head.fn,
+          fn: fn_arg(eng_head.fn),
           pq: eng_head.pq,
           vqid: '0,
           ticket: '0
@@ -483,7 +488,7 @@ module sqs_vqm_cmd
   always_ff @(posedge i_clk) begin
     if (hdone_fire && done_entry.engine) begin
       edone_op_r     <= done_entry.op;
-      edone_fn_r     <= done_entry.fn;
+      edone_fn_r     <= done_entry.fn[FN_W-1:0];
       edone_pq_r     <= done_entry.pq;
       edone_result_r <= i_hdone_result;
     end
@@ -493,10 +498,10 @@ module sqs_vqm_cmd
   always_comb begin
     for (int fn = 0; fn < NUM_FN; fn++) begin
       pend_nxt[fn] = pend_r[fn];
-      if (chk_move && chk_pass && chk_r.fn == FN_W'(fn)) begin
+      if (chk_move && chk_pass && chk_r.fn == FN_ARG_W'(fn)) begin
         pend_nxt[fn] = pend_nxt[fn] + 1'b1;
       end
-      if (fw_done_fire && done_entry.fn == FN_W'(fn)) begin
+      if (fw_done_fire && done_entry.fn == FN_ARG_W'(fn)) begin
         pend_nxt[fn] = pend_nxt[fn] - 1'b1;
       end
     end
@@ -607,7 +612,7 @@ module sqs_vqm_cmd
       32'(tkt_busy_count) + 32'(fwq_valid_r) <= NUM_HCMD + 1);
   a_no_pending_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fw_done_fire |-> pend_r[done_entry.fn] != '0);
+      fw_done_fire |-> pend_r[done_entry.fn[FN_W-1:0]] != '0);
 `endif
 
 endmodule
