@@ -49,7 +49,7 @@ module sqs_vqm_cmd
     input  logic                       i_hcmd_ready,
     output fw_op_e                     o_hcmd_op,
     output logic       [HTICKET_W-1:0] o_hcmd_ticket,
-    output logic       [     PQ_W-1:0] o_hcmd_qid,
+    output logic       [     PQ_W-1:0] o_hcmd_sqid,
     output logic       [     PQ_W-1:0] o_hcmd_cqid,
     input  logic                       i_hdone_valid,
     output logic                       o_hdone_ready,
@@ -405,7 +405,7 @@ module sqs_vqm_cmd
   assign o_hcmd_valid = hcmd_valid_r;
   assign o_hcmd_op = hcmd_r.op;
   assign o_hcmd_ticket = hcmd_ticket_r;
-  assign o_hcmd_qid = hcmd_r.pq;
+  assign o_hcmd_sqid = hcmd_r.pq;
   assign o_hcmd_cqid   = (hcmd_r.op == OP_DELETE_SQ) ? '0
                        : (hcmd_r.op == OP_CREATE_SQ) ? hcmd_r.cq : hcmd_r.pq;
 
@@ -579,7 +579,7 @@ module sqs_vqm_cmd
   a_hcmd_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hcmd_valid && !i_hcmd_ready |=> o_hcmd_valid && $stable(
-      {o_hcmd_op, o_hcmd_ticket, o_hcmd_qid, o_hcmd_cqid}
+      {o_hcmd_op, o_hcmd_ticket, o_hcmd_sqid, o_hcmd_cqid}
   ));
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_hcmd_valid && !o_hdone_ready && !o_edone_valid);

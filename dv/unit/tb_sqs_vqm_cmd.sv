@@ -134,7 +134,7 @@ module tb_sqs_vqm_cmd;
       .i_hcmd_ready     (hcmd_ready),
       .o_hcmd_op        (hcmd_op),
       .o_hcmd_ticket    (hcmd_ticket),
-      .o_hcmd_qid       (hcmd_qid),
+      .o_hcmd_sqid      (hcmd_qid),
       .o_hcmd_cqid      (hcmd_cqid),
       .i_hdone_valid    (hdone_valid),
       .o_hdone_ready    (hdone_ready),
