@@ -1,6 +1,7 @@
 sqs_vqm_pkg.sv
 sqs_vqm_map.sv
 sqs_vqm_host.sv
+sqs_vqm_sched_pick.sv
 sqs_vqm_sched.sv
 sqs_vqm_fn.sv
 sqs_vqm_cmd.sv

@@ -60,4 +60,570 @@ module sqs_vqm_sched
     output logic                          o_ins_refuse
 );
 
+  // Limits reach the sizing stage two grants late and the pool three grants
+  // late, so each is kept saturated high enough that subtracting the grants
+  // in between still leaves an exact answer up to GRANT_MAX.
+  localparam int LIM_W = 5;
+  localparam logic [LIM_W-1:0] LIM_MAX = LIM_W'(3 * GRANT_MAX);
+  localparam int POOL_W = 6;
+  localparam logic [POOL_W-1:0] POOL_MAX = POOL_W'(4 * GRANT_MAX);
+  localparam int ROOM_W = POOL_W + 1;
+  localparam int SPAN_W = PTR_W + 1;
+  localparam int TOTAL_W = SLOT_W + FN_W + 1;
+  localparam int GROUP = 8;
+  localparam int NUM_GROUP = (NUM_FN + GROUP - 1) / GROUP;
+  localparam int FETCH_W = FN_W + PQ_W + PTR_W + GCNT_W;
+  localparam logic [TOTAL_W-1:0] TAGS = TOTAL_W'(NUM_TAGS);
+  localparam logic [GCNT_W-1:0] COUNT_MAX = GCNT_W'(GRANT_MAX);
+
+  // events from the ports, one cycle late
+  logic                               awake_r;
+  logic                               fret_ready_r;
+  logic                               ret_valid_r;
+  logic [     PQ_W-1:0]               ret_pq_r;
+  logic [   GCNT_W-1:0]               ret_count_r;
+  logic [   GCNT_W-1:0]               ret_dropped_r;
+  logic                               refuse_valid_r;
+  logic [     PQ_W-1:0]               refuse_pq_r;
+  logic                               rel_valid_r;
+  logic [     PQ_W-1:0]               rel_sq_r;
+  logic [     PQ_W-1:0]               rel_cq_r;
+  logic                               rel_dropped_r;
+  logic                               adv_valid_r;
+  logic [     PQ_W-1:0]               adv_pq_r;
+  logic [    PTR_W-1:0]               adv_delta_r;
+  logic                               sq_create_r;
+  logic [     PQ_W-1:0]               sq_create_pq_r;
+  logic                               cq_create_r;
+  logic [     PQ_W-1:0]               cq_create_pq_r;
+  logic                               clear_r;
+  logic                               fetch_drop_r;
+  logic                               ins_refuse_r;
+  logic [     FN_W-1:0]               ret_fn;
+  logic [     PQ_W-1:0]               ret_cq;
+  logic [     FN_W-1:0]               refuse_fn;
+  logic [     PQ_W-1:0]               refuse_cq;
+  logic [     FN_W-1:0]               rel_fn;
+  logic [   SPAN_W-1:0]               ret_head;
+
+  // counts and pointers
+  logic [   NUM_PQ-1:0][   PTR_W-1:0] fetch_head_r;
+  logic [   NUM_PQ-1:0][   PTR_W-1:0] fetch_head_nxt;
+  logic [   NUM_PQ-1:0][   PTR_W-1:0] sq_head_r;
+  logic [   NUM_PQ-1:0][   PTR_W-1:0] sq_head_nxt;
+  logic [   NUM_FN-1:0][  SLOT_W-1:0] inflight_r;
+  logic [   NUM_FN-1:0][  SLOT_W-1:0] inflight_nxt;
+  logic [   NUM_FN-1:0][  GCNT_W-1:0] inflight_add;
+  logic [   NUM_FN-1:0][  GCNT_W-1:0] inflight_sub;
+  logic [   NUM_PQ-1:0][CREDIT_W-1:0] cq_used_r;
+  logic [   NUM_PQ-1:0][CREDIT_W-1:0] cq_used_nxt;
+  logic [   NUM_PQ-1:0][  GCNT_W-1:0] cq_used_add;
+  logic [   NUM_PQ-1:0][CREDIT_W-1:0] cq_used_sub;
+
+  // limits, one cycle behind the counts
+  logic [   NUM_PQ-1:0][   LIM_W-1:0] sq_entries_r;
+  logic [   NUM_PQ-1:0][   LIM_W-1:0] cq_credits_r;
+  logic [   NUM_FN-1:0][   LIM_W-1:0] fn_gap_r;
+  logic [   NUM_FN-1:0][   LIM_W-1:0] fn_resv_r;
+  logic [   NUM_FN-1:0][  SLOT_W-1:0] fn_held;
+  logic [NUM_GROUP-1:0][ TOTAL_W-1:0] held_sum;
+  logic [NUM_GROUP-1:0][ TOTAL_W-1:0] held_sum_r;
+  logic [  TOTAL_W-1:0]               held_total;
+  logic [   POOL_W-1:0]               pool_r;
+
+  // eligibility
+  logic [   NUM_PQ-1:0]               pq_elig;
+  logic [   NUM_PQ-1:0]               pq_wait;
+  logic [   NUM_FN-1:0]               fn_ok;
+  logic [   NUM_FN-1:0]               fn_elig;
+  logic [   NUM_FN-1:0]               fn_wait;
+  logic [   NUM_PQ-1:0]               pq_elig_r;
+  logic [   NUM_FN-1:0]               fn_elig_r;
+  logic [   NUM_FN-1:0]               fn_wait_r;
+
+  // sizing
+  logic                               pick_valid;
+  logic [     FN_W-1:0]               pick_fn;
+  logic [     PQ_W-1:0]               pick_pq;
+  logic [     PQ_W-1:0]               pick_cq;
+  logic [    LIM_W-1:0]               fwd_pq;
+  logic [    LIM_W-1:0]               fwd_cq;
+  logic [    LIM_W-1:0]               fwd_fn;
+  logic [    LIM_W-1:0]               fwd_pool;
+  logic [    LIM_W-1:0]               size_entries;
+  logic [    LIM_W-1:0]               size_credits;
+  logic [    LIM_W-1:0]               size_gap;
+  logic [    LIM_W-1:0]               size_resv;
+  logic [   POOL_W-1:0]               size_pool;
+  logic [   ROOM_W-1:0]               size_room;
+  logic [   GCNT_W-1:0]               grant_count;
+  logic [    PTR_W-1:0]               grant_first;
+  logic                               grant_legal;
+  logic                               grant_fire;
+  logic                               slice_ready;
+  logic [  FETCH_W-1:0]               slice_data;
+
+  // grants of the last three cycles, newest first
+  logic                               ga_valid_r;
+  logic [     FN_W-1:0]               ga_fn_r;
+  logic [     PQ_W-1:0]               ga_pq_r;
+  logic [     PQ_W-1:0]               ga_cq_r;
+  logic [   GCNT_W-1:0]               ga_count_r;
+  logic [    PTR_W-1:0]               ga_first_r;
+  logic [  QSIZE_W-1:0]               ga_size_r;
+  logic [   GCNT_W-1:0]               ga_resv_r;
+  logic [   GCNT_W-1:0]               ga_take;
+  logic [   SPAN_W-1:0]               ga_end;
+  logic [    PTR_W-1:0]               ga_next;
+  logic                               gb_valid_r;
+  logic [     FN_W-1:0]               gb_fn_r;
+  logic [     PQ_W-1:0]               gb_pq_r;
+  logic [     PQ_W-1:0]               gb_cq_r;
+  logic [   GCNT_W-1:0]               gb_count_r;
+  logic [   GCNT_W-1:0]               gb_take_r;
+  logic [   GCNT_W-1:0]               gc_take_r;
+
+  function automatic logic [LIM_W-1:0] sat_sub(input logic [LIM_W-1:0] value,
+                                               input logic [LIM_W-1:0] amount);
+    return (value > amount) ? value - amount : '0;
+  endfunction
+
+  function automatic logic [LIM_W-1:0] limit(input logic [SPAN_W-1:0] value);
+    return (value > SPAN_W'(LIM_MAX)) ? LIM_MAX : LIM_W'(value);
+  endfunction
+
+  // port events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      awake_r        <= 1'b0;
+      fret_ready_r   <= 1'b0;
+      ret_valid_r    <= 1'b0;
+      refuse_valid_r <= 1'b0;
+      rel_valid_r    <= 1'b0;
+      adv_valid_r    <= 1'b0;
+      sq_create_r    <= 1'b0;
+      cq_create_r    <= 1'b0;
+      clear_r        <= 1'b0;
+      fetch_drop_r   <= 1'b0;
+      ins_refuse_r   <= 1'b0;
+    end else begin
+      awake_r        <= 1'b1;
+      fret_ready_r   <= awake_r;
+      ret_valid_r    <= i_fret_valid && fret_ready_r;
+      refuse_valid_r <= i_ins_rsp_valid && !i_ins_rsp_ok;
+      rel_valid_r    <= i_rel_valid;
+      adv_valid_r    <= i_cq_adv_valid;
+      sq_create_r    <= i_sq_create_valid;
+      cq_create_r    <= i_cq_create_valid;
+      clear_r        <= i_q_clear;
+      fetch_drop_r   <= i_fret_valid && fret_ready_r && i_fret_dropped != '0;
+      ins_refuse_r   <= i_ins_rsp_valid && !i_ins_rsp_ok;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ret_pq_r       <= i_fret_pq;
+    ret_count_r    <= i_fret_count;
+    ret_dropped_r  <= i_fret_dropped;
+    refuse_pq_r    <= i_ins_rsp_sqid;
+    rel_sq_r       <= i_rel_sq_pq;
+    rel_cq_r       <= i_rel_cq_pq;
+    rel_dropped_r  <= i_rel_dropped;
+    adv_pq_r       <= i_cq_adv_pq;
+    adv_delta_r    <= i_cq_adv_delta;
+    sq_create_pq_r <= i_sq_create_pq;
+    cq_create_pq_r <= i_cq_create_pq;
+  end
+
+  // owners and bound cqs of the events
+  assign ret_fn = i_pq_owner[ret_pq_r];
+  assign ret_cq = i_sq_cq[ret_pq_r];
+  assign refuse_fn = i_pq_owner[refuse_pq_r];
+  assign refuse_cq = i_sq_cq[refuse_pq_r];
+  assign rel_fn = i_pq_owner[rel_sq_r];
+
+  // consumed head after a return, which never wraps inside a grant
+  always_comb begin
+    ret_head = SPAN_W'(sq_head_r[ret_pq_r]) + SPAN_W'(ret_count_r);
+    if (ret_head > SPAN_W'(i_sq_size[ret_pq_r])) begin
+      ret_head -= SPAN_W'(i_sq_size[ret_pq_r]) + 1'b1;
+    end
+  end
+
+  // fetch head after the newest grant
+  assign ga_end  = SPAN_W'(ga_first_r) + SPAN_W'(ga_count_r);
+  assign ga_next = (ga_end > SPAN_W'(ga_size_r)) ? '0 : PTR_W'(ga_end);
+  assign ga_take = ga_count_r - ((ga_count_r > ga_resv_r) ? ga_resv_r : ga_count_r);
+
+  // in-flight counts
+  always_comb begin
+    for (int f = 0; f < NUM_FN; f++) begin
+      inflight_add[f] = (ga_valid_r && ga_fn_r == FN_W'(f)) ? ga_count_r : '0;
+      inflight_sub[f] = '0;
+      if (ret_valid_r && ret_fn == FN_W'(f)) begin
+        inflight_sub[f] += ret_dropped_r;
+      end
+      if (refuse_valid_r && refuse_fn == FN_W'(f)) begin
+        inflight_sub[f] += 1'b1;
+      end
+      if (rel_valid_r && rel_fn == FN_W'(f)) begin
+        inflight_sub[f] += 1'b1;
+      end
+      inflight_nxt[f] = inflight_r[f] + SLOT_W'(inflight_add[f]) - SLOT_W'(inflight_sub[f]);
+      if (clear_r) begin
+        inflight_nxt[f] = '0;
+      end
+    end
+  end
+
+  // cq entries reserved or posted and not yet freed by the host
+  always_comb begin
+    for (int cq = 0; cq < NUM_PQ; cq++) begin
+      cq_used_add[cq] = (ga_valid_r && ga_cq_r == PQ_W'(cq)) ? ga_count_r : '0;
+      cq_used_sub[cq] = '0;
+      if (ret_valid_r && ret_cq == PQ_W'(cq)) begin
+        cq_used_sub[cq] += CREDIT_W'(ret_dropped_r);
+      end
+      if (refuse_valid_r && refuse_cq == PQ_W'(cq)) begin
+        cq_used_sub[cq] += 1'b1;
+      end
+      if (rel_valid_r && rel_dropped_r && rel_cq_r == PQ_W'(cq)) begin
+        cq_used_sub[cq] += 1'b1;
+      end
+      if (adv_valid_r && adv_pq_r == PQ_W'(cq)) begin
+        cq_used_sub[cq] += CREDIT_W'(adv_delta_r);
+      end
+      cq_used_nxt[cq] = cq_used_r[cq] + CREDIT_W'(cq_used_add[cq]) - cq_used_sub[cq];
+      if (clear_r || (cq_create_r && cq_create_pq_r == PQ_W'(cq))) begin
+        cq_used_nxt[cq] = '0;
+      end
+    end
+  end
+
+  // fetch and consumed heads
+  always_comb begin
+    for (int sq = 0; sq < NUM_PQ; sq++) begin
+      fetch_head_nxt[sq] = fetch_head_r[sq];
+      sq_head_nxt[sq] = sq_head_r[sq];
+      if (ga_valid_r && ga_pq_r == PQ_W'(sq)) begin
+        fetch_head_nxt[sq] = ga_next;
+      end
+      if (ret_valid_r && ret_pq_r == PQ_W'(sq)) begin
+        sq_head_nxt[sq] = PTR_W'(ret_head);
+      end
+      if (clear_r || (sq_create_r && sq_create_pq_r == PQ_W'(sq))) begin
+        fetch_head_nxt[sq] = '0;
+        sq_head_nxt[sq] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_head_r <= '0;
+      sq_head_r    <= '0;
+      inflight_r   <= '0;
+      cq_used_r    <= '0;
+    end else begin
+      fetch_head_r <= fetch_head_nxt;
+      sq_head_r    <= sq_head_nxt;
+      inflight_r   <= inflight_nxt;
+      cq_used_r    <= cq_used_nxt;
+    end
+  end
+
+  // limits from the counts
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sq_entries_r <= '0;
+      cq_credits_r <= '0;
+      fn_gap_r     <= '0;
+      fn_resv_r    <= '0;
+      held_sum_r   <= '0;
+      pool_r       <= '0;
+    end else begin
+      for (int pq = 0; pq < NUM_PQ; pq++) begin
+        if (i_sq_tail[pq] >= fetch_head_r[pq]) begin
+          sq_entries_r[pq] <= limit(SPAN_W'(i_sq_tail[pq] - fetch_head_r[pq]));
+        end else begin
+          sq_entries_r[pq] <= limit(SPAN_W'(i_sq_size[pq]) + 1'b1 - SPAN_W'(fetch_head_r[pq]));
+        end
+        if (CREDIT_W'(i_cq_size[pq]) > cq_used_r[pq]) begin
+          cq_credits_r[pq] <= limit(CREDIT_W'(i_cq_size[pq]) - cq_used_r[pq]);
+        end else begin
+          cq_credits_r[pq] <= '0;
+        end
+      end
+      for (int f = 0; f < NUM_FN; f++) begin
+        if (i_fn_cap[f] > inflight_r[f]) begin
+          fn_gap_r[f] <= limit(SPAN_W'(i_fn_cap[f] - inflight_r[f]));
+        end else begin
+          fn_gap_r[f] <= '0;
+        end
+        if (i_fn_min[f] > inflight_r[f]) begin
+          fn_resv_r[f] <= limit(SPAN_W'(i_fn_min[f] - inflight_r[f]));
+        end else begin
+          fn_resv_r[f] <= '0;
+        end
+      end
+      held_sum_r <= held_sum;
+      if (held_total >= TAGS) begin
+        pool_r <= '0;
+      end else if (TAGS - held_total > TOTAL_W'(POOL_MAX)) begin
+        pool_r <= POOL_MAX;
+      end else begin
+        pool_r <= POOL_W'(TAGS - held_total);
+      end
+    end
+  end
+
+  // Pool use is the part of each count above its minimum, so the free pool is
+  // NUM_TAGS less the larger of count and minimum summed over the functions.
+  always_comb begin
+    for (int f = 0; f < NUM_FN; f++) begin
+      fn_held[f] = (inflight_r[f] > i_fn_min[f]) ? inflight_r[f] : i_fn_min[f];
+    end
+    held_sum = '0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      held_sum[f/GROUP] += TOTAL_W'(fn_held[f]);
+    end
+    held_total = '0;
+    for (int group = 0; group < NUM_GROUP; group++) begin
+      held_total += held_sum_r[group];
+    end
+  end
+
+  // eligibility
+  always_comb begin
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      pq_wait[pq] = i_sq_live[pq] && !i_sq_dying[pq] && i_pq_owned[pq] && sq_entries_r[pq] != '0;
+      pq_elig[pq] = pq_wait[pq] && cq_credits_r[i_sq_cq[pq]] != '0;
+    end
+    for (int f = 0; f < NUM_FN; f++) begin
+      fn_ok[f] = i_fn_grant_ok[f] && !i_gfence && fn_gap_r[f] != '0
+          && (fn_resv_r[f] != '0 || pool_r != '0);
+      fn_elig[f] = 1'b0;
+      fn_wait[f] = 1'b0;
+      for (int pq = 0; pq < NUM_PQ; pq++) begin
+        if (i_pq_owned[pq] && i_pq_owner[pq] == FN_W'(f)) begin
+          fn_elig[f] |= pq_elig[pq];
+          fn_wait[f] |= pq_wait[pq];
+        end
+      end
+      fn_elig[f] &= fn_ok[f];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pq_elig_r <= '0;
+      fn_elig_r <= '0;
+      fn_wait_r <= '0;
+    end else begin
+      pq_elig_r <= pq_elig;
+      fn_elig_r <= fn_elig;
+      fn_wait_r <= fn_wait;
+    end
+  end
+
+  sqs_vqm_sched_pick u_pick (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_fn_elig     (fn_elig_r),
+      .i_fn_wait     (fn_wait_r),
+      .i_pq_elig     (pq_elig_r),
+      .i_fn_weight   (i_fn_weight),
+      .i_fn_base     (i_fn_base),
+      .i_pq_owner    (i_pq_owner),
+      .i_pq_owned    (i_pq_owned),
+      .i_sq_cq       (i_sq_cq),
+      .i_charge_valid(ga_valid_r),
+      .i_charge_fn   (ga_fn_r),
+      .i_charge_count(ga_count_r),
+      .o_pick_valid  (pick_valid),
+      .o_pick_fn     (pick_fn),
+      .o_pick_pq     (pick_pq),
+      .o_pick_cq     (pick_cq)
+  );
+
+  // size on the limits less the grants that they do not show yet
+  always_comb begin
+    fwd_pq = '0;
+    fwd_cq = '0;
+    fwd_fn = '0;
+    if (ga_valid_r && ga_pq_r == pick_pq) begin
+      fwd_pq += LIM_W'(ga_count_r);
+    end
+    if (gb_valid_r && gb_pq_r == pick_pq) begin
+      fwd_pq += LIM_W'(gb_count_r);
+    end
+    if (ga_valid_r && ga_cq_r == pick_cq) begin
+      fwd_cq += LIM_W'(ga_count_r);
+    end
+    if (gb_valid_r && gb_cq_r == pick_cq) begin
+      fwd_cq += LIM_W'(gb_count_r);
+    end
+    if (ga_valid_r && ga_fn_r == pick_fn) begin
+      fwd_fn += LIM_W'(ga_count_r);
+    end
+    if (gb_valid_r && gb_fn_r == pick_fn) begin
+      fwd_fn += LIM_W'(gb_count_r);
+    end
+    fwd_pool = LIM_W'(ga_take) + LIM_W'(gb_take_r) + LIM_W'(gc_take_r);
+  end
+
+  assign size_entries = sat_sub(sq_entries_r[pick_pq], fwd_pq);
+  assign size_credits = sat_sub(cq_credits_r[pick_cq], fwd_cq);
+  assign size_gap = sat_sub(fn_gap_r[pick_fn], fwd_fn);
+  assign size_resv = sat_sub(fn_resv_r[pick_fn], fwd_fn);
+  assign size_pool = (pool_r > POOL_W'(fwd_pool)) ? pool_r - POOL_W'(fwd_pool) : '0;
+
+  always_comb begin
+    size_room = ROOM_W'(size_resv) + ROOM_W'(size_pool);
+    if (size_room > ROOM_W'(size_gap)) begin
+      size_room = ROOM_W'(size_gap);
+    end
+    grant_count = COUNT_MAX;
+    if (size_entries < LIM_W'(grant_count)) begin
+      grant_count = GCNT_W'(size_entries);
+    end
+    if (size_credits < LIM_W'(grant_count)) begin
+      grant_count = GCNT_W'(size_credits);
+    end
+    if (size_room < ROOM_W'(grant_count)) begin
+      grant_count = GCNT_W'(size_room);
+    end
+  end
+
+  assign grant_first = (ga_valid_r && ga_pq_r == pick_pq) ? ga_next : fetch_head_r[pick_pq];
+  assign grant_legal = i_sq_live[pick_pq] && !i_sq_dying[pick_pq] && i_fn_grant_ok[pick_fn]
+      && !i_gfence;
+  assign grant_fire = pick_valid && grant_legal && grant_count != '0 && slice_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ga_valid_r <= 1'b0;
+      gb_valid_r <= 1'b0;
+      ga_count_r <= '0;
+      gb_count_r <= '0;
+      gb_take_r  <= '0;
+      gc_take_r  <= '0;
+    end else begin
+      ga_valid_r <= grant_fire;
+      gb_valid_r <= ga_valid_r;
+      ga_count_r <= grant_fire ? grant_count : '0;
+      gb_count_r <= ga_count_r;
+      gb_take_r  <= ga_take;
+      gc_take_r  <= gb_take_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ga_fn_r    <= pick_fn;
+    ga_pq_r    <= pick_pq;
+    ga_cq_r    <= pick_cq;
+    ga_first_r <= grant_first;
+    ga_size_r  <= i_sq_size[pick_pq];
+    ga_resv_r  <= (size_resv > LIM_W'(COUNT_MAX)) ? COUNT_MAX : GCNT_W'(size_resv);
+    gb_fn_r    <= ga_fn_r;
+    gb_pq_r    <= ga_pq_r;
+    gb_cq_r    <= ga_cq_r;
+  end
+
+  // grant offered until taken
+  assign slice_data = {pick_fn, pick_pq, grant_first, grant_count};
+
+  sqs_reg_slice #(
+      .WIDTH(FETCH_W)
+  ) u_fetch_slice (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (grant_fire),
+      .o_in_ready (slice_ready),
+      .i_in_data  (slice_data),
+      .o_out_valid(o_fetch_valid),
+      .i_out_ready(i_fetch_ready),
+      .o_out_data ({o_fetch_fn, o_fetch_pq, o_fetch_first, o_fetch_count})
+  );
+
+  assign o_fret_ready = fret_ready_r;
+  assign o_sq_head = sq_head_r;
+  assign o_fn_inflight = inflight_r;
+  assign o_fetch_drop = fetch_drop_r;
+  assign o_ins_refuse = ins_refuse_r;
+
+`ifndef SYNTHESIS
+  localparam int WIDE_W = CREDIT_W + 1;
+
+  logic               fetch_stall;
+  logic [ SPAN_W-1:0] tail_entries;
+  logic               inflight_wrap;
+  logic               inflight_over_cap;
+  logic               cq_used_wrap;
+  logic [TOTAL_W-1:0] held_now;
+
+  assign fetch_stall = o_fetch_valid && !i_fetch_ready;
+
+  always_comb begin
+    if (i_sq_tail[pick_pq] >= grant_first) begin
+      tail_entries = SPAN_W'(i_sq_tail[pick_pq]) - SPAN_W'(grant_first);
+    end else begin
+      tail_entries = SPAN_W'(i_sq_size[pick_pq]) + 1'b1 - SPAN_W'(grant_first);
+    end
+    inflight_wrap = 1'b0;
+    inflight_over_cap = 1'b0;
+    held_now = '0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      inflight_wrap |= !clear_r
+          && SPAN_W'(inflight_r[f]) + SPAN_W'(inflight_add[f]) < SPAN_W'(inflight_sub[f]);
+      inflight_over_cap |= inflight_r[f] > i_fn_cap[f];
+      held_now += TOTAL_W'(fn_held[f]);
+    end
+    cq_used_wrap = 1'b0;
+    for (int cq = 0; cq < NUM_PQ; cq++) begin
+      cq_used_wrap |= !clear_r && !(cq_create_r && cq_create_pq_r == PQ_W'(cq))
+          && WIDE_W'(cq_used_r[cq]) + WIDE_W'(cq_used_add[cq]) < WIDE_W'(cq_used_sub[cq]);
+    end
+  end
+
+  // fetch stream
+  a_fetch_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_stall |=> o_fetch_valid);
+  a_fetch_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_stall |=> $stable(
+      {o_fetch_fn, o_fetch_pq, o_fetch_first, o_fetch_count}
+  ));
+  a_fetch_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fetch_valid |-> o_fetch_count != '0 && o_fetch_count <= COUNT_MAX);
+  a_quiet_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_fetch_valid && !o_fret_ready);
+  a_fret_late_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |=> !o_fret_ready);
+
+  // grants
+  a_grant_to_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant_fire |-> SPAN_W'(grant_count) <= tail_entries);
+  a_grant_in_sq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ga_valid_r |-> ga_end <= SPAN_W'(ga_size_r) + 1'b1);
+  a_grant_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant_fire |-> i_pq_owned[pick_pq] && i_pq_owner[pick_pq] == pick_fn);
+  a_grant_credits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ga_valid_r && !clear_r |-> cq_used_nxt[ga_cq_r] <= CREDIT_W'(i_cq_size[ga_cq_r]));
+
+  // counts
+  a_inflight_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !inflight_wrap);
+  a_inflight_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !inflight_over_cap);
+  a_pool_no_overdraw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_now <= TAGS);
+  a_cq_used_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cq_used_wrap);
+`endif
+
 endmodule

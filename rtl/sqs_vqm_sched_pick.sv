@@ -1,0 +1,249 @@
+module sqs_vqm_sched_pick
+  import sqs_vqm_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // registered eligibility
+    input logic [NUM_FN-1:0] i_fn_elig,
+    input logic [NUM_FN-1:0] i_fn_wait,
+    input logic [NUM_PQ-1:0] i_pq_elig,
+
+    // function table and bindings
+    input logic [NUM_FN-1:0][WEIGHT_W-1:0] i_fn_weight,
+    input logic [NUM_FN-1:0][    PQ_W-1:0] i_fn_base,
+    input logic [NUM_PQ-1:0][    FN_W-1:0] i_pq_owner,
+    input logic [NUM_PQ-1:0]               i_pq_owned,
+    input logic [NUM_PQ-1:0][    PQ_W-1:0] i_sq_cq,
+
+    // count of each grant, charged to its function's deficit
+    input logic              i_charge_valid,
+    input logic [  FN_W-1:0] i_charge_fn,
+    input logic [GCNT_W-1:0] i_charge_count,
+
+    // pick for the sizing stage
+    output logic            o_pick_valid,
+    output logic [FN_W-1:0] o_pick_fn,
+    output logic [PQ_W-1:0] o_pick_pq,
+    output logic [PQ_W-1:0] o_pick_cq
+);
+
+  // A deficit ends at least -31: a function is picked only while its deficit
+  // is positive, and up to three more picks of it may be in the pipeline
+  // before the first grant is charged. Refills of up to 32 rounds cover that.
+  localparam int DEF_W = WEIGHT_W + 7;
+  localparam int NUM_SHIFT = 6;
+  localparam int SHIFT_W = 3;
+  localparam int NEED_W = 6;
+  localparam int FILL_W = WEIGHT_W + NUM_SHIFT - 1;
+  localparam logic [NEED_W-1:0] NEED_MAX = NEED_W'(31);
+
+  // function pick
+  logic signed [    DEF_W-1:0]                deficit_r    [NUM_FN];
+  logic signed [    DEF_W-1:0]                deficit_nxt  [NUM_FN];
+  logic        [   NUM_FN-1:0]                cur_onehot_r;
+  logic        [     FN_W-1:0]                cur_r;
+  logic        [   NUM_FN-1:0]                ready;
+  logic                                       stay;
+  logic                                       refill;
+  logic        [   NUM_FN-1:0]                arb_req;
+  logic                                       arb_move;
+  logic        [   NUM_FN-1:0]                arb_grant;
+  logic        [     FN_W-1:0]                arb_idx;
+  logic                                       arb_any;
+  logic        [   NUM_FN-1:0][   NEED_W-1:0] need;
+  logic        [   NUM_FN-1:0][NUM_SHIFT-1:0] fits;
+  logic        [NUM_SHIFT-1:0]                all_fit;
+  logic        [  SHIFT_W-1:0]                shift;
+  logic        [   NUM_FN-1:0][   FILL_W-1:0] fill;
+  logic                                       fn_valid_r;
+  logic        [     FN_W-1:0]                fn_r;
+
+  // queue pick
+  logic        [   NUM_PQ-1:0]                own;
+  logic        [     PQ_W-1:0]                admin_pq;
+  logic        [   NUM_PQ-1:0]                admin_onehot;
+  logic                                       admin_ok;
+  logic        [   NUM_PQ-1:0]                io_req;
+  logic        [   NUM_PQ-1:0]                io_masked;
+  logic        [   NUM_PQ-1:0]                io_grant;
+  logic        [   NUM_PQ-1:0]                pq_grant;
+  logic        [     PQ_W-1:0]                pq_idx;
+  logic        [     PQ_W-1:0]                cq_idx;
+  logic        [   NUM_PQ-1:0]                rr_mask_r;
+  logic        [   NUM_PQ-1:0]                rr_mask_nxt;
+  logic                                       pq_valid;
+  logic                                       pick_valid_r;
+  logic        [     FN_W-1:0]                pick_fn_r;
+  logic        [     PQ_W-1:0]                pick_pq_r;
+  logic        [     PQ_W-1:0]                pick_cq_r;
+
+  // stay while the current function is eligible with a positive deficit
+  always_comb begin
+    for (int f = 0; f < NUM_FN; f++) begin
+      ready[f] = i_fn_elig[f] && deficit_r[f] > 0;
+    end
+  end
+
+  assign stay = |(ready & cur_onehot_r);
+  assign refill = !(|ready) && (|i_fn_elig);
+  assign arb_req = (|ready) ? ready : i_fn_elig;
+  assign arb_move = !stay && arb_any;
+
+  sqs_rr_arb #(
+      .N(NUM_FN)
+  ) u_fn_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (arb_req),
+      .i_advance  (arb_move),
+      .o_grant    (arb_grant),
+      .o_grant_idx(arb_idx),
+      .o_any      (arb_any)
+  );
+
+  // Rounds are added in batches: when no eligible function has a positive
+  // deficit, each eligible one gets its weight times the smallest power of two
+  // that makes every eligible deficit positive. Shares stay those of the
+  // weights, and a function that overshot by a whole grant costs no idle cycles.
+  always_comb begin
+    for (int f = 0; f < NUM_FN; f++) begin
+      if (deficit_r[f] > 0) begin
+        need[f] = '0;
+      end else if (deficit_r[f] < -DEF_W'(signed'(32'(NEED_MAX)))) begin
+        need[f] = NEED_MAX;
+      end else begin
+        need[f] = NEED_W'(-deficit_r[f]);
+      end
+      for (int step = 0; step < NUM_SHIFT; step++) begin
+        fits[f][step] = (FILL_W'(i_fn_weight[f]) << step) > FILL_W'(need[f]);
+      end
+    end
+    for (int step = 0; step < NUM_SHIFT; step++) begin
+      all_fit[step] = 1'b1;
+      for (int f = 0; f < NUM_FN; f++) begin
+        all_fit[step] &= fits[f][step] || !i_fn_elig[f];
+      end
+    end
+    shift = SHIFT_W'(NUM_SHIFT - 1);
+    for (int step = NUM_SHIFT - 1; step >= 0; step--) begin
+      if (all_fit[step]) begin
+        shift = SHIFT_W'(step);
+      end
+    end
+    for (int f = 0; f < NUM_FN; f++) begin
+      fill[f] = (refill && i_fn_elig[f]) ? FILL_W'(i_fn_weight[f]) << shift : '0;
+    end
+  end
+
+  // deficits
+  always_comb begin
+    for (int f = 0; f < NUM_FN; f++) begin
+      deficit_nxt[f] = deficit_r[f] + DEF_W'(signed'({1'b0, fill[f]}));
+      if (i_charge_valid && i_charge_fn == FN_W'(f)) begin
+        deficit_nxt[f] -= DEF_W'(signed'({1'b0, i_charge_count}));
+      end
+      if (!i_fn_wait[f]) begin
+        deficit_nxt[f] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deficit_r    <= '{default: '0};
+      cur_onehot_r <= NUM_FN'(1);
+      cur_r        <= '0;
+      fn_valid_r   <= 1'b0;
+      fn_r         <= '0;
+    end else begin
+      deficit_r  <= deficit_nxt;
+      fn_valid_r <= arb_any;
+      fn_r       <= stay ? cur_r : arb_idx;
+      if (arb_move) begin
+        cur_onehot_r <= arb_grant;
+        cur_r        <= arb_idx;
+      end
+    end
+  end
+
+  // queues of the picked function
+  assign admin_pq = i_fn_base[fn_r];
+
+  always_comb begin
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      own[pq] = i_pq_owned[pq] && i_pq_owner[pq] == fn_r;
+      admin_onehot[pq] = admin_pq == PQ_W'(pq);
+    end
+  end
+
+  // admin queue first, then round robin over the i/o queues
+  assign admin_ok = |(i_pq_elig & own & admin_onehot);
+  assign io_req = i_pq_elig & own & ~admin_onehot;
+  assign io_masked = io_req & rr_mask_r;
+  assign io_grant = (|io_masked) ? io_masked & (~io_masked + 1'b1) : io_req & (~io_req + 1'b1);
+  assign pq_grant = admin_ok ? admin_onehot : io_grant;
+  assign pq_valid = fn_valid_r && (admin_ok || (|io_req));
+
+  always_comb begin
+    pq_idx = '0;
+    cq_idx = '0;
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      pq_idx |= pq_grant[pq] ? PQ_W'(pq) : '0;
+      cq_idx |= pq_grant[pq] ? i_sq_cq[pq] : '0;
+    end
+  end
+
+  // each function's part of the mask marks the queues after its last winner
+  always_comb begin
+    rr_mask_nxt = rr_mask_r;
+    if (fn_valid_r && !admin_ok && (|io_req)) begin
+      rr_mask_nxt = (rr_mask_r & ~own) | (~(io_grant | (io_grant - 1'b1)) & own);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rr_mask_r    <= '1;
+      pick_valid_r <= 1'b0;
+      pick_fn_r    <= '0;
+      pick_pq_r    <= '0;
+      pick_cq_r    <= '0;
+    end else begin
+      rr_mask_r    <= rr_mask_nxt;
+      pick_valid_r <= pq_valid;
+      pick_fn_r    <= fn_r;
+      pick_pq_r    <= pq_idx;
+      pick_cq_r    <= cq_idx;
+    end
+  end
+
+  assign o_pick_valid = pick_valid_r;
+  assign o_pick_fn = pick_fn_r;
+  assign o_pick_pq = pick_pq_r;
+  assign o_pick_cq = pick_cq_r;
+
+`ifndef SYNTHESIS
+  logic deficit_low;
+
+  always_comb begin
+    deficit_low = 1'b0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      deficit_low |= deficit_r[f] < -DEF_W'(signed'(32'(NEED_MAX)));
+    end
+  end
+
+  a_deficit_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !deficit_low);
+  a_refill_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refill |-> |all_fit);
+  a_pick_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pq_valid |-> $onehot(pq_grant));
+  a_pick_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pq_valid |-> i_pq_owned[pq_idx] && i_pq_owner[pq_idx] == fn_r);
+  a_stay_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stay |-> i_fn_elig[cur_r]);
+`endif
+
+endmodule
