@@ -9,6 +9,7 @@ SEED ?= 1
 NUM_TAGS ?= 1024
 NUM_IOQ ?= 64
 NUM_DMA ?= 4
+NUM_VF ?= 15
 TEST ?=
 JOBS ?= $(shell nproc)
 
@@ -17,7 +18,7 @@ MODEL_FILES := $(addprefix $(dir $(MODEL_F)),$(shell cat $(MODEL_F)))
 
 include tools/flow.mk
 
-SIZE_DEFINES = -DSQS_NUM_TAGS=$(NUM_TAGS) -DSQS_NUM_IOQ=$(NUM_IOQ) -DSQS_NUM_DMA=$(NUM_DMA)
+SIZE_DEFINES = -DSQS_NUM_TAGS=$(NUM_TAGS) -DSQS_NUM_IOQ=$(NUM_IOQ) -DSQS_NUM_DMA=$(NUM_DMA) -DSQS_NUM_VF=$(NUM_VF)
 
 # NUM_TAGS:NUM_IOQ:NUM_DMA of every shipped build
 BUILD_SIZES := 1024:64:4 64:1:1 4096:128:8 64:128:8 4096:1:1
