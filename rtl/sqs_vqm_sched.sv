@@ -72,7 +72,6 @@ module sqs_vqm_sched
   localparam int TOTAL_W = SLOT_W + FN_W + 1;
   localparam int GROUP = 8;
   localparam int NUM_GROUP = (NUM_FN + GROUP - 1) / GROUP;
-  localparam int FETCH_W = FN_W + PQ_W + PTR_W + GCNT_W;
   localparam logic [TOTAL_W-1:0] TAGS = TOTAL_W'(NUM_TAGS);
   localparam logic [GCNT_W-1:0] COUNT_MAX = GCNT_W'(GRANT_MAX);
 
@@ -97,6 +96,12 @@ module sqs_vqm_sched
   logic                               cq_create_r;
   logic [     PQ_W-1:0]               cq_create_pq_r;
   logic                               clear_r;
+  logic                               sq_create_late_r;
+  logic [     PQ_W-1:0]               sq_create_late_pq_r;
+  logic                               cq_create_late_r;
+  logic [     PQ_W-1:0]               cq_create_late_pq_r;
+  logic                               clear_late_r;
+  logic                               settling;
   logic                               fetch_drop_r;
   logic                               ins_refuse_r;
   logic [     FN_W-1:0]               ret_fn;
@@ -160,8 +165,12 @@ module sqs_vqm_sched
   logic [    PTR_W-1:0]               grant_first;
   logic                               grant_legal;
   logic                               grant_fire;
-  logic                               slice_ready;
-  logic [  FETCH_W-1:0]               slice_data;
+  logic                               fetch_free;
+  logic                               fetch_valid_r;
+  logic [     FN_W-1:0]               fetch_fn_r;
+  logic [     PQ_W-1:0]               fetch_pq_r;
+  logic [    PTR_W-1:0]               fetch_first_r;
+  logic [   GCNT_W-1:0]               fetch_count_r;
 
   // grants of the last three cycles, newest first
   logic                               ga_valid_r;
@@ -195,44 +204,52 @@ module sqs_vqm_sched
   // port events
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      awake_r        <= 1'b0;
-      fret_ready_r   <= 1'b0;
-      ret_valid_r    <= 1'b0;
-      refuse_valid_r <= 1'b0;
-      rel_valid_r    <= 1'b0;
-      adv_valid_r    <= 1'b0;
-      sq_create_r    <= 1'b0;
-      cq_create_r    <= 1'b0;
-      clear_r        <= 1'b0;
-      fetch_drop_r   <= 1'b0;
-      ins_refuse_r   <= 1'b0;
+      awake_r          <= 1'b0;
+      fret_ready_r     <= 1'b0;
+      ret_valid_r      <= 1'b0;
+      refuse_valid_r   <= 1'b0;
+      rel_valid_r      <= 1'b0;
+      adv_valid_r      <= 1'b0;
+      sq_create_r      <= 1'b0;
+      cq_create_r      <= 1'b0;
+      clear_r          <= 1'b0;
+      sq_create_late_r <= 1'b0;
+      cq_create_late_r <= 1'b0;
+      clear_late_r     <= 1'b0;
+      fetch_drop_r     <= 1'b0;
+      ins_refuse_r     <= 1'b0;
     end else begin
-      awake_r        <= 1'b1;
-      fret_ready_r   <= awake_r;
-      ret_valid_r    <= i_fret_valid && fret_ready_r;
-      refuse_valid_r <= i_ins_rsp_valid && !i_ins_rsp_ok;
-      rel_valid_r    <= i_rel_valid;
-      adv_valid_r    <= i_cq_adv_valid;
-      sq_create_r    <= i_sq_create_valid;
-      cq_create_r    <= i_cq_create_valid;
-      clear_r        <= i_q_clear;
-      fetch_drop_r   <= i_fret_valid && fret_ready_r && i_fret_dropped != '0;
-      ins_refuse_r   <= i_ins_rsp_valid && !i_ins_rsp_ok;
+      awake_r          <= 1'b1;
+      fret_ready_r     <= awake_r;
+      ret_valid_r      <= i_fret_valid && fret_ready_r;
+      refuse_valid_r   <= i_ins_rsp_valid && !i_ins_rsp_ok;
+      rel_valid_r      <= i_rel_valid;
+      adv_valid_r      <= i_cq_adv_valid;
+      sq_create_r      <= i_sq_create_valid;
+      cq_create_r      <= i_cq_create_valid;
+      clear_r          <= i_q_clear;
+      sq_create_late_r <= sq_create_r;
+      cq_create_late_r <= cq_create_r;
+      clear_late_r     <= clear_r;
+      fetch_drop_r     <= i_fret_valid && fret_ready_r && i_fret_dropped != '0;
+      ins_refuse_r     <= i_ins_rsp_valid && !i_ins_rsp_ok;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    ret_pq_r       <= i_fret_pq;
-    ret_count_r    <= i_fret_count;
-    ret_dropped_r  <= i_fret_dropped;
-    refuse_pq_r    <= i_ins_rsp_sqid;
-    rel_sq_r       <= i_rel_sq_pq;
-    rel_cq_r       <= i_rel_cq_pq;
-    rel_dropped_r  <= i_rel_dropped;
-    adv_pq_r       <= i_cq_adv_pq;
-    adv_delta_r    <= i_cq_adv_delta;
-    sq_create_pq_r <= i_sq_create_pq;
-    cq_create_pq_r <= i_cq_create_pq;
+    ret_pq_r            <= i_fret_pq;
+    ret_count_r         <= i_fret_count;
+    ret_dropped_r       <= i_fret_dropped;
+    refuse_pq_r         <= i_ins_rsp_sqid;
+    rel_sq_r            <= i_rel_sq_pq;
+    rel_cq_r            <= i_rel_cq_pq;
+    rel_dropped_r       <= i_rel_dropped;
+    adv_pq_r            <= i_cq_adv_pq;
+    adv_delta_r         <= i_cq_adv_delta;
+    sq_create_pq_r      <= i_sq_create_pq;
+    cq_create_pq_r      <= i_cq_create_pq;
+    sq_create_late_pq_r <= sq_create_pq_r;
+    cq_create_late_pq_r <= cq_create_pq_r;
   end
 
   // owners and bound cqs of the events
@@ -496,9 +513,19 @@ module sqs_vqm_sched
   end
 
   assign grant_first = (ga_valid_r && ga_pq_r == pick_pq) ? ga_next : fetch_head_r[pick_pq];
+  // The limits of a queue just created or cleared still show its old pointers
+  // and counts for three cycles, so it is not granted in that time.
+  assign settling = i_q_clear || clear_r || clear_late_r
+      || (i_sq_create_valid && i_sq_create_pq == pick_pq)
+      || (sq_create_r && sq_create_pq_r == pick_pq)
+      || (sq_create_late_r && sq_create_late_pq_r == pick_pq)
+      || (i_cq_create_valid && i_cq_create_pq == pick_cq)
+      || (cq_create_r && cq_create_pq_r == pick_cq)
+      || (cq_create_late_r && cq_create_late_pq_r == pick_cq);
   assign grant_legal = i_sq_live[pick_pq] && !i_sq_dying[pick_pq] && i_fn_grant_ok[pick_fn]
-      && !i_gfence;
-  assign grant_fire = pick_valid && grant_legal && grant_count != '0 && slice_ready;
+      && !i_gfence && !settling;
+  assign fetch_free = !fetch_valid_r || i_fetch_ready;
+  assign grant_fire = pick_valid && grant_legal && grant_count != '0 && fetch_free;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -531,21 +558,28 @@ module sqs_vqm_sched
   end
 
   // grant offered until taken
-  assign slice_data = {pick_fn, pick_pq, grant_first, grant_count};
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_valid_r <= 1'b0;
+    end else if (fetch_free) begin
+      fetch_valid_r <= grant_fire;
+    end
+  end
 
-  sqs_reg_slice #(
-      .WIDTH(FETCH_W)
-  ) u_fetch_slice (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_in_valid (grant_fire),
-      .o_in_ready (slice_ready),
-      .i_in_data  (slice_data),
-      .o_out_valid(o_fetch_valid),
-      .i_out_ready(i_fetch_ready),
-      .o_out_data ({o_fetch_fn, o_fetch_pq, o_fetch_first, o_fetch_count})
-  );
+  always_ff @(posedge i_clk) begin
+    if (grant_fire) begin
+      fetch_fn_r    <= pick_fn;
+      fetch_pq_r    <= pick_pq;
+      fetch_first_r <= grant_first;
+      fetch_count_r <= grant_count;
+    end
+  end
 
+  assign o_fetch_valid = fetch_valid_r;
+  assign o_fetch_fn = fetch_fn_r;
+  assign o_fetch_pq = fetch_pq_r;
+  assign o_fetch_first = fetch_first_r;
+  assign o_fetch_count = fetch_count_r;
   assign o_fret_ready = fret_ready_r;
   assign o_sq_head = sq_head_r;
   assign o_fn_inflight = inflight_r;

@@ -1,0 +1,759 @@
+module tb_sqs_vqm_sched;
+
+  import sqs_vqm_pkg::*;
+
+  localparam int RANDOM_CYCLES = 30000;
+  localparam int RATE_CYCLES = 3000;
+  localparam int SHARE_WARMUP = 3 * NUM_TAGS + 4000;
+  localparam int SHARE_CYCLES = 30000;
+  localparam real SHARE_TOLERANCE = 0.05;
+  localparam real RATE_MIN = 0.95;
+
+  typedef enum int {
+    PHASE_RANDOM,
+    PHASE_RATE,
+    PHASE_SHARE
+  } phase_e;
+
+  // a grant taken by the fetch engine
+  typedef struct {
+    int pq;
+    int count;
+    int dropped;
+    int inserts;
+  } job_t;
+
+  typedef struct {
+    int pq;
+    bit ok;
+  } insert_t;
+
+  typedef struct {
+    int sq;
+    int cq;
+    bit dropped;
+    longint due;
+  } command_t;
+
+  // events seen at the ports in one cycle
+  typedef struct {
+    bit ret;
+    int ret_pq;
+    int ret_count;
+    int ret_dropped;
+    bit refuse;
+    int refuse_pq;
+    bit rel;
+    int rel_sq;
+    int rel_cq;
+    bit rel_dropped;
+    bit adv;
+    int adv_pq;
+    int adv_delta;
+    bit sq_create;
+    int sq_create_pq;
+    bit cq_create;
+    int cq_create_pq;
+    bit clear;
+  } events_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic q_clear = 1'b0;
+  logic gfence = 1'b0;
+  logic [NUM_FN-1:0][PQ_W-1:0] fn_base = '0;
+  logic [NUM_FN-1:0][PQ_CNT_W-1:0] fn_count = '0;
+  logic [NUM_FN-1:0][SLOT_W-1:0] fn_min = '0;
+  logic [NUM_FN-1:0][SLOT_W-1:0] fn_cap = '0;
+  logic [NUM_FN-1:0][WEIGHT_W-1:0] fn_weight = '0;
+  logic [NUM_PQ-1:0][FN_W-1:0] pq_owner = '0;
+  logic [NUM_PQ-1:0] pq_owned = '0;
+  logic [NUM_FN-1:0] fn_grant_ok = '0;
+  logic [NUM_PQ-1:0][PTR_W-1:0] sq_tail = '0;
+  logic [NUM_PQ-1:0] sq_live = '0;
+  logic [NUM_PQ-1:0] sq_dying = '0;
+  logic [NUM_PQ-1:0][QSIZE_W-1:0] sq_size = '0;
+  logic [NUM_PQ-1:0][PQ_W-1:0] sq_cq = '0;
+  logic [NUM_PQ-1:0][QSIZE_W-1:0] cq_size = '0;
+  logic sq_create_valid = 1'b0;
+  logic [PQ_W-1:0] sq_create_pq = '0;
+  logic cq_create_valid = 1'b0;
+  logic [PQ_W-1:0] cq_create_pq = '0;
+  logic cq_adv_valid = 1'b0;
+  logic [PQ_W-1:0] cq_adv_pq = '0;
+  logic [PTR_W-1:0] cq_adv_delta = '0;
+  logic fetch_valid;
+  logic fetch_ready = 1'b0;
+  logic [FN_W-1:0] fetch_fn;
+  logic [PQ_W-1:0] fetch_pq;
+  logic [PTR_W-1:0] fetch_first;
+  logic [GCNT_W-1:0] fetch_count;
+  logic fret_valid = 1'b0;
+  logic fret_ready;
+  logic [PQ_W-1:0] fret_pq = '0;
+  logic [GCNT_W-1:0] fret_count = '0;
+  logic [GCNT_W-1:0] fret_dropped = '0;
+  logic ins_valid = 1'b0;
+  logic ins_ok = 1'b0;
+  logic [PQ_W-1:0] ins_sqid = '0;
+  logic rel_valid = 1'b0;
+  logic [PQ_W-1:0] rel_sq_pq = '0;
+  logic [PQ_W-1:0] rel_cq_pq = '0;
+  logic rel_dropped = 1'b0;
+  logic [NUM_PQ-1:0][PTR_W-1:0] sq_head;
+  logic [NUM_FN-1:0][SLOT_W-1:0] fn_inflight;
+  logic fetch_drop;
+  logic ins_refuse;
+
+  sqs_vqm_sched dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_q_clear        (q_clear),
+      .i_gfence         (gfence),
+      .i_fn_base        (fn_base),
+      .i_fn_count       (fn_count),
+      .i_fn_min         (fn_min),
+      .i_fn_cap         (fn_cap),
+      .i_fn_weight      (fn_weight),
+      .i_pq_owner       (pq_owner),
+      .i_pq_owned       (pq_owned),
+      .i_fn_grant_ok    (fn_grant_ok),
+      .i_sq_tail        (sq_tail),
+      .i_sq_live        (sq_live),
+      .i_sq_dying       (sq_dying),
+      .i_sq_size        (sq_size),
+      .i_sq_cq          (sq_cq),
+      .i_cq_size        (cq_size),
+      .i_sq_create_valid(sq_create_valid),
+      .i_sq_create_pq   (sq_create_pq),
+      .i_cq_create_valid(cq_create_valid),
+      .i_cq_create_pq   (cq_create_pq),
+      .i_cq_adv_valid   (cq_adv_valid),
+      .i_cq_adv_pq      (cq_adv_pq),
+      .i_cq_adv_delta   (cq_adv_delta),
+      .o_fetch_valid    (fetch_valid),
+      .i_fetch_ready    (fetch_ready),
+      .o_fetch_fn       (fetch_fn),
+      .o_fetch_pq       (fetch_pq),
+      .o_fetch_first    (fetch_first),
+      .o_fetch_count    (fetch_count),
+      .i_fret_valid     (fret_valid),
+      .o_fret_ready     (fret_ready),
+      .i_fret_pq        (fret_pq),
+      .i_fret_count     (fret_count),
+      .i_fret_dropped   (fret_dropped),
+      .i_ins_rsp_valid  (ins_valid),
+      .i_ins_rsp_ok     (ins_ok),
+      .i_ins_rsp_sqid   (ins_sqid),
+      .i_rel_valid      (rel_valid),
+      .i_rel_sq_pq      (rel_sq_pq),
+      .i_rel_cq_pq      (rel_cq_pq),
+      .i_rel_dropped    (rel_dropped),
+      .o_sq_head        (sq_head),
+      .o_fn_inflight    (fn_inflight),
+      .o_fetch_drop     (fetch_drop),
+      .o_ins_refuse     (ins_refuse)
+  );
+
+  always #5 clk = ~clk;
+
+  // reference model: index 0 is current, index 1 lags as the count outputs do
+  int fetch_head[2][NUM_PQ];
+  int consumed[2][NUM_PQ];
+  int inflight[2][NUM_FN];
+  int cq_used[2][NUM_PQ];
+
+  // environment
+  phase_e phase = PHASE_RANDOM;
+  longint cycle = 0;
+  int unsigned seed;
+  int errors = 0;
+  int grants = 0;
+  int grant_commands = 0;
+  int fn_commands[NUM_FN];
+  int sq_outstanding[NUM_PQ];
+  int cq_posted[NUM_PQ];
+  int delete_wait[NUM_PQ];
+  job_t inserting[$];
+  job_t returning[$];
+  insert_t inserts[$];
+  command_t commands[$];
+  events_t events_now;
+  events_t events_before;
+  bit fetch_offer_before = 1'b0;
+  bit fetch_taken_before = 1'b0;
+  bit ret_drop_before = 1'b0;
+  bit refuse_before = 1'b0;
+  logic [NUM_PQ-1:0] live_before = '0;
+  logic [NUM_PQ-1:0] dying_before = '0;
+  logic [NUM_FN-1:0] grant_ok_before = '0;
+  logic gfence_before = 1'b0;
+  logic [NUM_PQ-1:0][PTR_W-1:0] tail_before = '0;
+
+  // knobs of the phase
+  int ready_pct = 70;
+  int drop_pct = 10;
+  int refuse_pct = 10;
+  int rel_drop_pct = 5;
+  int latency_min = 5;
+  int latency_max = 200;
+  int tail_pct = 40;
+  int adv_pct = 50;
+  int toggle_per_mille = 2;
+  int fence_per_mille = 1;
+  int delete_per_mille = 2;
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      if (errors < 20) begin
+        $error("%s at cycle %0d", what, cycle);
+      end
+    end
+  endtask
+
+  function automatic int owner_of(input int pq);
+    return int'(pq_owner[pq]);
+  endfunction
+
+  function automatic int entries_to(input int head, input int tail, input int size);
+    return (tail >= head) ? tail - head : size + 1 - head;
+  endfunction
+
+  function automatic int free_slots(input int fn);
+    int pool;
+    int pool_use;
+    int free;
+    int own;
+    pool = NUM_TAGS;
+    pool_use = 0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      pool -= int'(fn_min[f]);
+      pool_use += (inflight[0][f] > int'(fn_min[f])) ? inflight[0][f] - int'(fn_min[f]) : 0;
+    end
+    own  = int'(fn_min[fn]) - inflight[0][fn];
+    free = ((own > 0) ? own : 0) + pool - pool_use;
+    if (int'(fn_cap[fn]) - inflight[0][fn] < free) begin
+      free = int'(fn_cap[fn]) - inflight[0][fn];
+    end
+    return (free > 0) ? free : 0;
+  endfunction
+
+  function automatic void apply_grant(input int m, input int pq, input int count);
+    int size;
+    size = int'(sq_size[pq]);
+    fetch_head[m][pq] += count;
+    if (fetch_head[m][pq] > size) begin
+      fetch_head[m][pq] = 0;
+    end
+    inflight[m][owner_of(pq)] += count;
+    cq_used[m][int'(sq_cq[pq])] += count;
+  endfunction
+
+  function automatic void apply_events(input int m, input events_t ev);
+    if (ev.clear) begin
+      for (int pq = 0; pq < NUM_PQ; pq++) begin
+        fetch_head[m][pq] = 0;
+        consumed[m][pq] = 0;
+        cq_used[m][pq] = 0;
+      end
+      for (int f = 0; f < NUM_FN; f++) begin
+        inflight[m][f] = 0;
+      end
+      return;
+    end
+    if (ev.ret) begin
+      inflight[m][owner_of(ev.ret_pq)] -= ev.ret_dropped;
+      cq_used[m][int'(sq_cq[ev.ret_pq])] -= ev.ret_dropped;
+      consumed[m][ev.ret_pq] += ev.ret_count;
+      if (consumed[m][ev.ret_pq] > int'(sq_size[ev.ret_pq])) begin
+        consumed[m][ev.ret_pq] -= int'(sq_size[ev.ret_pq]) + 1;
+      end
+    end
+    if (ev.refuse) begin
+      inflight[m][owner_of(ev.refuse_pq)]--;
+      cq_used[m][int'(sq_cq[ev.refuse_pq])]--;
+    end
+    if (ev.rel) begin
+      inflight[m][owner_of(ev.rel_sq)]--;
+      if (ev.rel_dropped) begin
+        cq_used[m][ev.rel_cq]--;
+      end
+    end
+    if (ev.adv) begin
+      cq_used[m][ev.adv_pq] -= ev.adv_delta;
+    end
+    if (ev.sq_create) begin
+      fetch_head[m][ev.sq_create_pq] = 0;
+      consumed[m][ev.sq_create_pq]   = 0;
+    end
+    if (ev.cq_create) begin
+      cq_used[m][ev.cq_create_pq] = 0;
+    end
+  endfunction
+
+  // every grant against the limits of the state it was sized on
+  task automatic check_grant();
+    int pq;
+    int fn;
+    int count;
+    int cq;
+    int credits;
+    pq = int'(fetch_pq);
+    fn = int'(fetch_fn);
+    count = int'(fetch_count);
+    cq = int'(sq_cq[pq]);
+    credits = int'(cq_size[cq]) - cq_used[0][cq];
+    check(pq < NUM_PQ && pq_owned[pq] && owner_of(pq) == fn, $sformatf("grant fn %0d pq %0d", fn, pq
+          ));
+    check(live_before[pq] && !dying_before[pq], $sformatf("grant for pq %0d not live", pq));
+    check(grant_ok_before[fn] && !gfence_before, $sformatf("grant for fn %0d not allowed", fn));
+    check(count >= 1 && count <= GRANT_MAX, $sformatf("grant count %0d", count));
+    check(int'(fetch_first) == fetch_head[0][pq], $sformatf(
+          "pq %0d first %0d, model %0d", pq, fetch_first, fetch_head[0][pq]));
+    check(count <= entries_to(fetch_head[0][pq], int'(tail_before[pq]), int'(sq_size[pq])),
+          $sformatf("pq %0d count %0d past the tail or end", pq, count));
+    check(count <= credits, $sformatf("pq %0d count %0d, cq %0d credits %0d", pq, count, cq, credits
+          ));
+    check(count <= free_slots(fn), $sformatf(
+          "fn %0d count %0d, free slots %0d", fn, count, free_slots(fn)));
+    apply_grant(0, pq, count);
+    sq_outstanding[pq]++;
+    grants++;
+    grant_commands += count;
+    fn_commands[fn] += count;
+  endtask
+
+  // one cycle of checks, sampled before the edge updates
+  always @(posedge clk) begin
+    bit offer;
+    if (rst_n) begin
+      events_now = '{default: 0};
+      events_now.ret = fret_valid && fret_ready;
+      events_now.ret_pq = int'(fret_pq);
+      events_now.ret_count = int'(fret_count);
+      events_now.ret_dropped = int'(fret_dropped);
+      events_now.refuse = ins_valid && !ins_ok;
+      events_now.refuse_pq = int'(ins_sqid);
+      events_now.rel = rel_valid;
+      events_now.rel_sq = int'(rel_sq_pq);
+      events_now.rel_cq = int'(rel_cq_pq);
+      events_now.rel_dropped = rel_dropped;
+      events_now.adv = cq_adv_valid;
+      events_now.adv_pq = int'(cq_adv_pq);
+      events_now.adv_delta = int'(cq_adv_delta);
+      events_now.sq_create = sq_create_valid;
+      events_now.sq_create_pq = int'(sq_create_pq);
+      events_now.cq_create = cq_create_valid;
+      events_now.cq_create_pq = int'(cq_create_pq);
+      events_now.clear = q_clear;
+
+      // grants
+      offer = fetch_valid && !(fetch_offer_before && !fetch_taken_before);
+      if (offer) begin
+        check_grant();
+      end
+      apply_events(0, events_now);
+      if (events_now.ret) begin
+        sq_outstanding[events_now.ret_pq]--;
+      end
+
+      // counts two cycles behind the ports, grants one cycle behind the offer
+      for (int f = 0; f < NUM_FN; f++) begin
+        check(int'(fn_inflight[f]) == inflight[1][f], $sformatf(
+              "fn %0d in flight %0d, model %0d", f, fn_inflight[f], inflight[1][f]));
+      end
+      for (int pq = 0; pq < NUM_PQ; pq++) begin
+        check(int'(sq_head[pq]) == consumed[1][pq], $sformatf(
+              "pq %0d consumed head %0d, model %0d", pq, sq_head[pq], consumed[1][pq]));
+      end
+      if (offer) begin
+        apply_grant(1, int'(fetch_pq), int'(fetch_count));
+      end
+      apply_events(1, events_before);
+
+      // counter pulses
+      check(fetch_drop == ret_drop_before, "fetch drop pulse");
+      check(ins_refuse == refuse_before, "insert refusal pulse");
+      ret_drop_before = events_now.ret && events_now.ret_dropped != 0;
+      refuse_before   = events_now.refuse;
+
+      // fetch engine takes the grant
+      if (fetch_valid && fetch_ready) begin
+        job_t job;
+        job.pq = int'(fetch_pq);
+        job.count = int'(fetch_count);
+        if (drop_pct == 100) begin
+          job.dropped = job.count;
+        end else if ($urandom_range(0, 99) < drop_pct) begin
+          job.dropped = $urandom_range(1, job.count);
+        end else begin
+          job.dropped = 0;
+        end
+        job.inserts = job.count - job.dropped;
+        inserting.push_back(job);
+      end
+
+      events_before = events_now;
+      fetch_offer_before = fetch_valid;
+      fetch_taken_before = fetch_valid && fetch_ready;
+      live_before = sq_live;
+      dying_before = sq_dying;
+      grant_ok_before = fn_grant_ok;
+      gfence_before = gfence;
+      tail_before = sq_tail;
+    end else begin
+      events_before = '{default: 0};
+      fetch_offer_before = 1'b0;
+      fetch_taken_before = 1'b0;
+    end
+  end
+
+  // function ranges: the pf takes the remainder
+  task automatic set_ranges();
+    int per;
+    int base;
+    per  = NUM_PQ / NUM_FN;
+    base = 0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      int count;
+      count = (f == 0) ? per + NUM_PQ % NUM_FN : per;
+      fn_base[f]  <= PQ_W'(base);
+      fn_count[f] <= PQ_CNT_W'(count);
+      for (int pq = base; pq < base + count; pq++) begin
+        pq_owner[pq] <= FN_W'(f);
+        pq_owned[pq] <= 1'b1;
+      end
+      base += count;
+    end
+  endtask
+
+  function automatic int random_cq(input int pq);
+    int f;
+    f = owner_of(pq);
+    return int'(fn_base[f]) + $urandom_range(0, int'(fn_count[f]) - 1);
+  endfunction
+
+  // creates every cq, then every sq, one of each a cycle
+  task automatic create_queues(input int sq_min, input int sq_max, input int cq_min,
+                               input int cq_max);
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      @(posedge clk);
+      cq_size[pq] <= QSIZE_W'($urandom_range(cq_min, cq_max));
+      cq_create_valid <= 1'b1;
+      cq_create_pq <= PQ_W'(pq);
+    end
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      @(posedge clk);
+      cq_create_valid <= 1'b0;
+      sq_size[pq] <= QSIZE_W'($urandom_range(sq_min, sq_max));
+      sq_cq[pq] <= PQ_W'(random_cq(pq));
+      sq_tail[pq] <= '0;
+      sq_live[pq] <= 1'b1;
+      sq_dying[pq] <= 1'b0;
+      sq_create_valid <= 1'b1;
+      sq_create_pq <= PQ_W'(pq);
+    end
+    @(posedge clk);
+    sq_create_valid <= 1'b0;
+  endtask
+
+  // host, fetch engine and completion unit, one cycle of stimulus
+  task automatic drive_cycle();
+    // fetch returns after the inserts of their grant
+    if (fret_valid && fret_ready) begin
+      void'(returning.pop_front());
+    end
+    fret_valid <= 1'b0;
+    if (returning.size() > 0) begin
+      fret_valid <= 1'b1;
+      fret_pq <= PQ_W'(returning[0].pq);
+      fret_count <= GCNT_W'(returning[0].count);
+      fret_dropped <= GCNT_W'(returning[0].dropped);
+    end
+
+    // inserts, one a cycle
+    ins_valid <= 1'b0;
+    if (inserting.size() > 0) begin
+      if (inserting[0].inserts == 0) begin
+        returning.push_back(inserting.pop_front());
+      end else begin
+        command_t command;
+        bit ok;
+        ok = $urandom_range(0, 99) >= refuse_pct;
+        ins_valid <= 1'b1;
+        ins_ok <= ok;
+        ins_sqid <= PQ_W'(inserting[0].pq);
+        inserting[0].inserts--;
+        if (ok) begin
+          command.sq = inserting[0].pq;
+          command.cq = int'(sq_cq[inserting[0].pq]);
+          command.dropped = $urandom_range(0, 99) < rel_drop_pct;
+          command.due = cycle + longint'($urandom_range(latency_min, latency_max));
+          commands.push_back(command);
+        end
+        if (inserting[0].inserts == 0) begin
+          returning.push_back(inserting.pop_front());
+        end
+      end
+    end
+
+    // completions in order of issue, one a cycle
+    rel_valid <= 1'b0;
+    if (commands.size() > 0 && commands[0].due <= cycle) begin
+      command_t command;
+      command = commands.pop_front();
+      rel_valid   <= 1'b1;
+      rel_sq_pq   <= PQ_W'(command.sq);
+      rel_cq_pq   <= PQ_W'(command.cq);
+      rel_dropped <= command.dropped;
+      if (!command.dropped) begin
+        cq_posted[command.cq]++;
+      end
+    end
+
+    // cq head doorbells
+    cq_adv_valid <= 1'b0;
+    if ($urandom_range(0, 99) < adv_pct) begin
+      int cq;
+      cq = $urandom_range(0, NUM_PQ - 1);
+      for (int step = 0; step < NUM_PQ && cq_posted[cq] == 0; step++) begin
+        cq = (cq + 1) % NUM_PQ;
+      end
+      if (cq_posted[cq] > 0) begin
+        int delta;
+        delta = $urandom_range(1, cq_posted[cq]);
+        cq_posted[cq] -= delta;
+        cq_adv_valid <= 1'b1;
+        cq_adv_pq <= PQ_W'(cq);
+        cq_adv_delta <= PTR_W'(delta);
+      end
+    end
+
+    // sq tail doorbells up to one entry short of the consumed head
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      if (sq_live[pq] && !sq_dying[pq] && $urandom_range(0, 99) < tail_pct) begin
+        int size;
+        int used;
+        int tail;
+        size = int'(sq_size[pq]) + 1;
+        tail = int'(sq_tail[pq]);
+        used = (tail - consumed[0][pq] + size) % size;
+        if (used < size - 1) begin
+          tail = (tail + $urandom_range(1, size - 1 - used)) % size;
+          sq_tail[pq] <= PTR_W'(tail);
+        end
+      end
+    end
+
+    // fetch backpressure, function permissions and the global fence
+    fetch_ready <= $urandom_range(0, 99) < ready_pct;
+    for (int f = 0; f < NUM_FN; f++) begin
+      if ($urandom_range(0, 999) < toggle_per_mille) begin
+        fn_grant_ok[f] <= !fn_grant_ok[f];
+      end
+    end
+    if ($urandom_range(0, 999) < fence_per_mille) begin
+      gfence <= 1'b1;
+    end else if ($urandom_range(0, 99) < 10) begin
+      gfence <= 1'b0;
+    end
+
+    // delete an sq, then create it again once its grants are back
+    sq_create_valid <= 1'b0;
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      if (sq_dying[pq]) begin
+        if (sq_outstanding[pq] == 0 && delete_wait[pq] > 4) begin
+          sq_dying[pq] <= 1'b0;
+          sq_live[pq]  <= 1'b0;
+          delete_wait[pq] = 0;
+        end else begin
+          delete_wait[pq]++;
+        end
+      end else if (!sq_live[pq] && $urandom_range(0, 99) < 5 && !sq_create_valid) begin
+        sq_size[pq] <= QSIZE_W'($urandom_range(1, 63));
+        sq_cq[pq] <= PQ_W'(random_cq(pq));
+        sq_tail[pq] <= '0;
+        sq_live[pq] <= 1'b1;
+        sq_create_valid <= 1'b1;
+        sq_create_pq <= PQ_W'(pq);
+        break;
+      end else if (sq_live[pq] && $urandom_range(0, 999) < delete_per_mille) begin
+        sq_dying[pq] <= 1'b1;
+        delete_wait[pq] = 0;
+      end
+    end
+  endtask
+
+  // stop granting, let everything return, then clear every count
+  task automatic drain_and_clear();
+    gfence <= 1'b1;
+    ready_pct = 100;
+    do begin
+      @(posedge clk);
+      cycle++;
+      drive_cycle();
+      gfence <= 1'b1;
+    end while (inserting.size() > 0 || returning.size() > 0 || fret_valid || fetch_valid);
+    repeat (4) begin
+      @(posedge clk);
+      cycle++;
+      drive_cycle();
+      gfence <= 1'b1;
+    end
+    commands.delete();
+    @(posedge clk);
+    cycle++;
+    fret_valid <= 1'b0;
+    ins_valid <= 1'b0;
+    rel_valid <= 1'b0;
+    cq_adv_valid <= 1'b0;
+    sq_create_valid <= 1'b0;
+    q_clear <= 1'b1;
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      cq_posted[pq] = 0;
+      sq_outstanding[pq] = 0;
+      sq_live[pq]  <= 1'b0;
+      sq_dying[pq] <= 1'b0;
+    end
+    @(posedge clk);
+    cycle++;
+    q_clear <= 1'b0;
+    repeat (4) @(posedge clk);
+    cycle += 4;
+    for (int f = 0; f < NUM_FN; f++) begin
+      check(inflight[0][f] == 0, $sformatf("fn %0d count %0d after the clear", f, inflight[0][f]));
+      fn_commands[f] = 0;
+    end
+  endtask
+
+  task automatic run_cycles(input int count);
+    for (int n = 0; n < count; n++) begin
+      @(posedge clk);
+      cycle++;
+      drive_cycle();
+    end
+  endtask
+
+  initial begin
+    int  total_weight;
+    real worst;
+    int  rate_grants;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      sq_outstanding[pq] = 0;
+      cq_posted[pq] = 0;
+      delete_wait[pq] = 0;
+    end
+    for (int f = 0; f < NUM_FN; f++) begin
+      fn_commands[f] = 0;
+    end
+    for (int m = 0; m < 2; m++) begin
+      for (int pq = 0; pq < NUM_PQ; pq++) begin
+        fetch_head[m][pq] = 0;
+        consumed[m][pq] = 0;
+        cq_used[m][pq] = 0;
+      end
+      for (int f = 0; f < NUM_FN; f++) begin
+        inflight[m][f] = 0;
+      end
+    end
+
+    // random limits: small minimums and caps, so that every limit binds
+    set_ranges();
+    begin
+      int reserve;
+      reserve = NUM_TAGS / 2;
+      for (int f = 0; f < NUM_FN; f++) begin
+        int min;
+        min = $urandom_range(0, reserve / NUM_FN);
+        fn_min[f] <= SLOT_W'(min);
+        fn_cap[f] <= SLOT_W'(min + $urandom_range(1, NUM_TAGS / 4 + 8 - min));
+        fn_weight[f] <= WEIGHT_W'($urandom_range(1, 255));
+        fn_grant_ok[f] <= 1'b1;
+      end
+    end
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    create_queues(1, 63, 1, 40);
+    run_cycles(RANDOM_CYCLES);
+    $display("random: %0d grants, %0d commands", grants, grant_commands);
+    check(grants > RANDOM_CYCLES / 20, "too few grants in the random phase");
+    drain_and_clear();
+
+    // grant rate: every entry dropped at the fetch, so no limit but the entries binds
+    phase = PHASE_RATE;
+    ready_pct = 100;
+    drop_pct = 100;
+    refuse_pct = 0;
+    tail_pct = 100;
+    toggle_per_mille = 0;
+    fence_per_mille = 0;
+    delete_per_mille = 0;
+    gfence <= 1'b0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      fn_min[f] <= '0;
+      fn_cap[f] <= SLOT_W'(NUM_TAGS);
+      fn_weight[f] <= WEIGHT_W'(1);
+      fn_grant_ok[f] <= 1'b1;
+    end
+    create_queues(512, 1023, 1000, 4000);
+    run_cycles(200);
+    rate_grants = grants;
+    run_cycles(RATE_CYCLES);
+    rate_grants = grants - rate_grants;
+    $display("FIGURE sched_grant_rate %0.3f grants/cycle", real'(rate_grants) / RATE_CYCLES);
+    check(real'(rate_grants) / RATE_CYCLES >= RATE_MIN, $sformatf(
+          "grant rate %0.3f below %0.2f", real'(rate_grants) / RATE_CYCLES, RATE_MIN));
+    drain_and_clear();
+
+    // shares with weights 1, 2, 4, 8 and the slots as the bottleneck
+    phase = PHASE_SHARE;
+    drop_pct = 0;
+    rel_drop_pct = 0;
+    latency_min = NUM_TAGS + 200;
+    latency_max = NUM_TAGS + 200;
+    adv_pct = 100;
+    gfence <= 1'b0;
+    total_weight = 0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      fn_weight[f] <= WEIGHT_W'(1 << (f % 4));
+      total_weight += 1 << (f % 4);
+    end
+    create_queues(512, 1023, 4000, 4000);
+    run_cycles(SHARE_WARMUP);
+    for (int f = 0; f < NUM_FN; f++) begin
+      fn_commands[f] = 0;
+    end
+    grant_commands = 0;
+    run_cycles(SHARE_CYCLES);
+    worst = 0.0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      real share;
+      real target;
+      real error;
+      share  = real'(fn_commands[f]) / real'(grant_commands);
+      target = real'(1 << (f % 4)) / real'(total_weight);
+      error  = (share - target) / target;
+      error  = (error < 0.0) ? -error : error;
+      worst  = (error > worst) ? error : worst;
+      $display("fn %0d weight %0d: %0d commands, share %0.4f, target %0.4f", f, 1 << (f % 4),
+               fn_commands[f], share, target);
+    end
+    $display("FIGURE sched_share_error %0.2f %%", worst * 100.0);
+    check(worst <= SHARE_TOLERANCE, $sformatf("share error %0.3f", worst));
+    check(grant_commands > SHARE_CYCLES / 2, "slots not kept busy in the share phase");
+
+    if (errors == 0) begin
+      $display("PASS");
+    end else begin
+      $fatal(1, "FAIL: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
