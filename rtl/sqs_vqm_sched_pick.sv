@@ -28,9 +28,10 @@ module sqs_vqm_sched_pick
     output logic [PQ_W-1:0] o_pick_cq
 );
 
-  // A deficit ends at least -31: a function is picked only while its deficit
-  // is positive, and up to three more picks of it may be in the pipeline
-  // before the first grant is charged. Refills of up to 32 rounds cover that.
+  // Up to three picks of a function are in the pipeline before the first is
+  // charged. Each is counted as a whole grant when deciding to stay, so a
+  // deficit ends at -7 or above after a stay. A function picked right after a
+  // refill may still overshoot to -31, which refills of up to 32 rounds cover.
   localparam int DEF_W = WEIGHT_W + 7;
   localparam int NUM_SHIFT = 6;
   localparam int SHIFT_W = 3;
@@ -44,6 +45,7 @@ module sqs_vqm_sched_pick
   logic        [   NUM_FN-1:0]                cur_onehot_r;
   logic        [     FN_W-1:0]                cur_r;
   logic        [   NUM_FN-1:0]                ready;
+  logic signed [    DEF_W-1:0]                pending      [NUM_FN];
   logic                                       stay;
   logic                                       refill;
   logic        [   NUM_FN-1:0]                arb_req;
@@ -81,7 +83,17 @@ module sqs_vqm_sched_pick
   // stay while the current function is eligible with a positive deficit
   always_comb begin
     for (int f = 0; f < NUM_FN; f++) begin
-      ready[f] = i_fn_elig[f] && deficit_r[f] > 0;
+      pending[f] = '0;
+      if (fn_valid_r && fn_r == FN_W'(f)) begin
+        pending[f] += DEF_W'(GRANT_MAX);
+      end
+      if (pick_valid_r && pick_fn_r == FN_W'(f)) begin
+        pending[f] += DEF_W'(GRANT_MAX);
+      end
+      if (i_charge_valid && i_charge_fn == FN_W'(f)) begin
+        pending[f] += DEF_W'(GRANT_MAX);
+      end
+      ready[f] = i_fn_elig[f] && deficit_r[f] > pending[f];
     end
   end
 

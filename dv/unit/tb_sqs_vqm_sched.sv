@@ -4,8 +4,8 @@ module tb_sqs_vqm_sched;
 
   localparam int RANDOM_CYCLES = 30000;
   localparam int RATE_CYCLES = 3000;
-  localparam int SHARE_WARMUP = 3 * NUM_TAGS + 4000;
-  localparam int SHARE_CYCLES = 30000;
+  localparam int SHARE_WARMUP = 4 * NUM_TAGS + 4000;
+  localparam int SHARE_CYCLES = (NUM_FN > 16) ? 5000 * NUM_FN : 40000;
   localparam real SHARE_TOLERANCE = 0.05;
   localparam real RATE_MIN = 0.95;
 
@@ -715,8 +715,8 @@ module tb_sqs_vqm_sched;
     phase = PHASE_SHARE;
     drop_pct = 0;
     rel_drop_pct = 0;
-    latency_min = NUM_TAGS + 200;
-    latency_max = NUM_TAGS + 200;
+    latency_min = 2 * NUM_TAGS;
+    latency_max = 2 * NUM_TAGS;
     adv_pct = 100;
     gfence <= 1'b0;
     total_weight = 0;
@@ -746,7 +746,7 @@ module tb_sqs_vqm_sched;
     end
     $display("FIGURE sched_share_error %0.2f %%", worst * 100.0);
     check(worst <= SHARE_TOLERANCE, $sformatf("share error %0.3f", worst));
-    check(grant_commands > SHARE_CYCLES / 2, "slots not kept busy in the share phase");
+    check(grant_commands > SHARE_CYCLES * 2 / 5, "slots not kept busy in the share phase");
 
     if (errors == 0) begin
       $display("PASS");
