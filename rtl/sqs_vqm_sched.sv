@@ -83,9 +83,7 @@ module sqs_vqm_sched
   logic [   GCNT_W-1:0]               ret_count_r;
   logic [   GCNT_W-1:0]               ret_dropped_r;
   logic                               refuse_valid_r;
-  logic [     PQ_W-1:0]               refuse_pq_r;
   logic                               rel_valid_r;
-  logic [     PQ_W-1:0]               rel_sq_r;
   logic [     PQ_W-1:0]               rel_cq_r;
   logic                               rel_dropped_r;
   logic                               adv_valid_r;
@@ -104,11 +102,11 @@ module sqs_vqm_sched
   logic                               settling;
   logic                               fetch_drop_r;
   logic                               ins_refuse_r;
-  logic [     FN_W-1:0]               ret_fn;
-  logic [     PQ_W-1:0]               ret_cq;
-  logic [     FN_W-1:0]               refuse_fn;
-  logic [     PQ_W-1:0]               refuse_cq;
-  logic [     FN_W-1:0]               rel_fn;
+  logic [     FN_W-1:0]               ret_fn_r;
+  logic [     PQ_W-1:0]               ret_cq_r;
+  logic [     FN_W-1:0]               refuse_fn_r;
+  logic [     PQ_W-1:0]               refuse_cq_r;
+  logic [     FN_W-1:0]               rel_fn_r;
   logic [   SPAN_W-1:0]               ret_head;
 
   // counts and pointers
@@ -240,8 +238,11 @@ module sqs_vqm_sched
     ret_pq_r            <= i_fret_pq;
     ret_count_r         <= i_fret_count;
     ret_dropped_r       <= i_fret_dropped;
-    refuse_pq_r         <= i_ins_rsp_sqid;
-    rel_sq_r            <= i_rel_sq_pq;
+    ret_fn_r            <= i_pq_owner[i_fret_pq];
+    ret_cq_r            <= i_sq_cq[i_fret_pq];
+    refuse_fn_r         <= i_pq_owner[i_ins_rsp_sqid];
+    refuse_cq_r         <= i_sq_cq[i_ins_rsp_sqid];
+    rel_fn_r            <= i_pq_owner[i_rel_sq_pq];
     rel_cq_r            <= i_rel_cq_pq;
     rel_dropped_r       <= i_rel_dropped;
     adv_pq_r            <= i_cq_adv_pq;
@@ -251,13 +252,6 @@ module sqs_vqm_sched
     sq_create_late_pq_r <= sq_create_pq_r;
     cq_create_late_pq_r <= cq_create_pq_r;
   end
-
-  // owners and bound cqs of the events
-  assign ret_fn = i_pq_owner[ret_pq_r];
-  assign ret_cq = i_sq_cq[ret_pq_r];
-  assign refuse_fn = i_pq_owner[refuse_pq_r];
-  assign refuse_cq = i_sq_cq[refuse_pq_r];
-  assign rel_fn = i_pq_owner[rel_sq_r];
 
   // consumed head after a return, which never wraps inside a grant
   always_comb begin
@@ -276,16 +270,9 @@ module sqs_vqm_sched
   always_comb begin
     for (int f = 0; f < NUM_FN; f++) begin
       inflight_add[f] = (ga_valid_r && ga_fn_r == FN_W'(f)) ? ga_count_r : '0;
-      inflight_sub[f] = '0;
-      if (ret_valid_r && ret_fn == FN_W'(f)) begin
-        inflight_sub[f] += ret_dropped_r;
-      end
-      if (refuse_valid_r && refuse_fn == FN_W'(f)) begin
-        inflight_sub[f] += 1'b1;
-      end
-      if (rel_valid_r && rel_fn == FN_W'(f)) begin
-        inflight_sub[f] += 1'b1;
-      end
+      inflight_sub[f] = ((ret_valid_r && ret_fn_r == FN_W'(f)) ? ret_dropped_r : '0)
+          + GCNT_W'(refuse_valid_r && refuse_fn_r == FN_W'(f))
+          + GCNT_W'(rel_valid_r && rel_fn_r == FN_W'(f));
       inflight_nxt[f] = inflight_r[f] + SLOT_W'(inflight_add[f]) - SLOT_W'(inflight_sub[f]);
       if (clear_r) begin
         inflight_nxt[f] = '0;
@@ -297,19 +284,10 @@ module sqs_vqm_sched
   always_comb begin
     for (int cq = 0; cq < NUM_PQ; cq++) begin
       cq_used_add[cq] = (ga_valid_r && ga_cq_r == PQ_W'(cq)) ? ga_count_r : '0;
-      cq_used_sub[cq] = '0;
-      if (ret_valid_r && ret_cq == PQ_W'(cq)) begin
-        cq_used_sub[cq] += CREDIT_W'(ret_dropped_r);
-      end
-      if (refuse_valid_r && refuse_cq == PQ_W'(cq)) begin
-        cq_used_sub[cq] += 1'b1;
-      end
-      if (rel_valid_r && rel_dropped_r && rel_cq_r == PQ_W'(cq)) begin
-        cq_used_sub[cq] += 1'b1;
-      end
-      if (adv_valid_r && adv_pq_r == PQ_W'(cq)) begin
-        cq_used_sub[cq] += CREDIT_W'(adv_delta_r);
-      end
+      cq_used_sub[cq] = ((ret_valid_r && ret_cq_r == PQ_W'(cq)) ? CREDIT_W'(ret_dropped_r) : '0)
+          + CREDIT_W'(refuse_valid_r && refuse_cq_r == PQ_W'(cq))
+          + CREDIT_W'(rel_valid_r && rel_dropped_r && rel_cq_r == PQ_W'(cq))
+          + ((adv_valid_r && adv_pq_r == PQ_W'(cq)) ? CREDIT_W'(adv_delta_r) : '0);
       cq_used_nxt[cq] = cq_used_r[cq] + CREDIT_W'(cq_used_add[cq]) - cq_used_sub[cq];
       if (clear_r || (cq_create_r && cq_create_pq_r == PQ_W'(cq))) begin
         cq_used_nxt[cq] = '0;

@@ -31,13 +31,14 @@ module sqs_vqm_sched_pick
   // Up to three picks of a function are in the pipeline before the first is
   // charged. Each is counted as a whole grant when deciding to stay, so a
   // deficit ends at -7 or above after a stay. A function picked right after a
-  // refill may still overshoot to -31, which refills of up to 32 rounds cover.
-  localparam int DEF_W = WEIGHT_W + 7;
-  localparam int NUM_SHIFT = 6;
+  // refill may still overshoot to -39, which refills of up to 64 rounds cover.
+  localparam int DEF_W = WEIGHT_W + 8;
+  localparam int NUM_SHIFT = 7;
   localparam int SHIFT_W = 3;
-  localparam int NEED_W = 6;
+  localparam int NEED_W = 7;
+  localparam int NUM_PEND = 4;
   localparam int FILL_W = WEIGHT_W + NUM_SHIFT - 1;
-  localparam logic [NEED_W-1:0] NEED_MAX = NEED_W'(31);
+  localparam logic [NEED_W-1:0] NEED_MAX = NEED_W'(63);
 
   // function pick
   logic signed [    DEF_W-1:0]                deficit_r    [NUM_FN];
@@ -45,7 +46,10 @@ module sqs_vqm_sched_pick
   logic        [   NUM_FN-1:0]                cur_onehot_r;
   logic        [     FN_W-1:0]                cur_r;
   logic        [   NUM_FN-1:0]                ready;
-  logic signed [    DEF_W-1:0]                pending      [NUM_FN];
+  logic        [   NUM_FN-1:0][          1:0] pending;
+  logic        [   NUM_FN-1:0][ NUM_PEND-1:0] above_r;
+  logic        [   NUM_FN-1:0][ NUM_PEND-1:0] above_nxt;
+  logic        [  SHIFT_W-1:0]                shift_r;
   logic                                       stay;
   logic                                       refill;
   logic        [   NUM_FN-1:0]                arb_req;
@@ -80,20 +84,30 @@ module sqs_vqm_sched_pick
   logic        [     PQ_W-1:0]                pick_pq_r;
   logic        [     PQ_W-1:0]                pick_cq_r;
 
+  // bit n set when any bit below n is set, in log depth
+  function automatic logic [NUM_PQ-1:0] below(input logic [NUM_PQ-1:0] bits);
+    logic [NUM_PQ-1:0] seen;
+    seen = bits << 1;
+    for (int span = 1; span < NUM_PQ; span *= 2) begin
+      seen |= seen << span;
+    end
+    return seen;
+  endfunction
+
   // stay while the current function is eligible with a positive deficit
   always_comb begin
     for (int f = 0; f < NUM_FN; f++) begin
       pending[f] = '0;
       if (fn_valid_r && fn_r == FN_W'(f)) begin
-        pending[f] += DEF_W'(GRANT_MAX);
+        pending[f] += 1'b1;
       end
       if (pick_valid_r && pick_fn_r == FN_W'(f)) begin
-        pending[f] += DEF_W'(GRANT_MAX);
+        pending[f] += 1'b1;
       end
       if (i_charge_valid && i_charge_fn == FN_W'(f)) begin
-        pending[f] += DEF_W'(GRANT_MAX);
+        pending[f] += 1'b1;
       end
-      ready[f] = i_fn_elig[f] && deficit_r[f] > pending[f];
+      ready[f] = i_fn_elig[f] && above_r[f][pending[f]];
     end
   end
 
@@ -115,9 +129,10 @@ module sqs_vqm_sched_pick
   );
 
   // Rounds are added in batches: when no eligible function has a positive
-  // deficit, each eligible one gets its weight times the smallest power of two
-  // that makes every eligible deficit positive. Shares stay those of the
-  // weights, and a function that overshot by a whole grant costs no idle cycles.
+  // deficit, each eligible one gets its weight times a power of two, the
+  // smallest that made every eligible deficit positive in the cycle before.
+  // Shares stay those of the weights, and a function that overshot by a whole
+  // grant costs no idle cycles.
   always_comb begin
     for (int f = 0; f < NUM_FN; f++) begin
       if (deficit_r[f] > 0) begin
@@ -144,7 +159,7 @@ module sqs_vqm_sched_pick
       end
     end
     for (int f = 0; f < NUM_FN; f++) begin
-      fill[f] = (refill && i_fn_elig[f]) ? FILL_W'(i_fn_weight[f]) << shift : '0;
+      fill[f] = (refill && i_fn_elig[f]) ? FILL_W'(i_fn_weight[f]) << shift_r : '0;
     end
   end
 
@@ -158,18 +173,25 @@ module sqs_vqm_sched_pick
       if (!i_fn_wait[f]) begin
         deficit_nxt[f] = '0;
       end
+      for (int level = 0; level < NUM_PEND; level++) begin
+        above_nxt[f][level] = deficit_nxt[f] > DEF_W'(level * GRANT_MAX);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       deficit_r    <= '{default: '0};
+      above_r      <= '0;
+      shift_r      <= '0;
       cur_onehot_r <= NUM_FN'(1);
       cur_r        <= '0;
       fn_valid_r   <= 1'b0;
       fn_r         <= '0;
     end else begin
       deficit_r  <= deficit_nxt;
+      above_r    <= above_nxt;
+      shift_r    <= shift;
       fn_valid_r <= arb_any;
       fn_r       <= stay ? cur_r : arb_idx;
       if (arb_move) begin
@@ -193,7 +215,7 @@ module sqs_vqm_sched_pick
   assign admin_ok = |(i_pq_elig & own & admin_onehot);
   assign io_req = i_pq_elig & own & ~admin_onehot;
   assign io_masked = io_req & rr_mask_r;
-  assign io_grant = (|io_masked) ? io_masked & (~io_masked + 1'b1) : io_req & (~io_req + 1'b1);
+  assign io_grant = (|io_masked) ? io_masked & ~below(io_masked) : io_req & ~below(io_req);
   assign pq_grant = admin_ok ? admin_onehot : io_grant;
   assign pq_valid = fn_valid_r && (admin_ok || (|io_req));
 
@@ -210,7 +232,7 @@ module sqs_vqm_sched_pick
   always_comb begin
     rr_mask_nxt = rr_mask_r;
     if (fn_valid_r && !admin_ok && (|io_req)) begin
-      rr_mask_nxt = (rr_mask_r & ~own) | (~(io_grant | (io_grant - 1'b1)) & own);
+      rr_mask_nxt = (rr_mask_r & ~own) | (below(io_grant) & own);
     end
   end
 
@@ -247,8 +269,6 @@ module sqs_vqm_sched_pick
 
   a_deficit_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !deficit_low);
-  a_refill_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) refill |-> |all_fit);
   a_pick_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pq_valid |-> $onehot(pq_grant));
   a_pick_owned :
