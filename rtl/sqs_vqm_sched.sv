@@ -135,6 +135,8 @@ module sqs_vqm_sched
   logic [   POOL_W-1:0]               pool_r;
 
   // eligibility
+  logic [   NUM_PQ-1:0]               cq_has_credit;
+  logic [   NUM_FN-1:0][  NUM_PQ-1:0] fn_owns;
   logic [   NUM_PQ-1:0]               pq_elig;
   logic [   NUM_PQ-1:0]               pq_wait;
   logic [   NUM_FN-1:0]               fn_ok;
@@ -392,20 +394,19 @@ module sqs_vqm_sched
   always_comb begin
     for (int pq = 0; pq < NUM_PQ; pq++) begin
       pq_wait[pq] = i_sq_live[pq] && !i_sq_dying[pq] && i_pq_owned[pq] && sq_entries_r[pq] != '0;
-      pq_elig[pq] = pq_wait[pq] && cq_credits_r[i_sq_cq[pq]] != '0;
+      cq_has_credit[pq] = cq_credits_r[pq] != '0;
+    end
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      pq_elig[pq] = pq_wait[pq] && cq_has_credit[i_sq_cq[pq]];
     end
     for (int f = 0; f < NUM_FN; f++) begin
       fn_ok[f] = i_fn_grant_ok[f] && !i_gfence && fn_gap_r[f] != '0
           && (fn_resv_r[f] != '0 || pool_r != '0);
-      fn_elig[f] = 1'b0;
-      fn_wait[f] = 1'b0;
       for (int pq = 0; pq < NUM_PQ; pq++) begin
-        if (i_pq_owned[pq] && i_pq_owner[pq] == FN_W'(f)) begin
-          fn_elig[f] |= pq_elig[pq];
-          fn_wait[f] |= pq_wait[pq];
-        end
+        fn_owns[f][pq] = i_pq_owned[pq] && i_pq_owner[pq] == FN_W'(f);
       end
-      fn_elig[f] &= fn_ok[f];
+      fn_elig[f] = fn_ok[f] && |(pq_elig & fn_owns[f]);
+      fn_wait[f] = |(pq_wait & fn_owns[f]);
     end
   end
 
