@@ -230,6 +230,18 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
   passes in both simulators today only by event order.
 - The specification does not say what an APB access does that spans
   `i_rst_n`. Such an access trips the assertion `a_addr_stable`.
+- The fetch scheduler of `sqs_vqm` alone, at 63 VFs, 128 I/O queues and 1024
+  tags, meets 533 MHz in synthesis only after its layout repair estimate
+  (25 ps). The netlist as written misses by 320 ps, from the sizing stage's
+  function through the in-pipeline count of the function pick to the
+  function arbiter's pointer.
+- A new function minimum reaches the scheduler's free pool two cycles after
+  it is written. Minimums change only while their function is quiet, but a
+  grant to another function in those two cycles may use slots just reserved.
+- The scheduler's counts assume that no grant is made and no fetch return is
+  outstanding when `i_q_clear` pulses, as the global fence and the fetch
+  engine ensure. A grant made in the cycle of the clear, or a later return of
+  an older grant, would leave a count that does not match.
 - CI takes about 34 minutes on 8 cores, beyond the half hour aimed at.
   `make coverage` alone takes 20 minutes, 14 of them to compile the
   Verilator build at 4,096 tags, 128 queues and 8 engines per direction.
