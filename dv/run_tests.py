@@ -107,7 +107,7 @@ def sizes_of(test, args):
         key, _, value = option.partition("=")
         if key in SIZES:
             sizes[key] = value
-    return "/".join(sizes[key] for key in SIZES)
+    return "/".join(sizes[key] for key in SIZES if key in sizes)
 
 
 def print_figures(tests, results, args):
