@@ -41,8 +41,8 @@ module sqs_vqm_sched_pick
   localparam logic [NEED_W-1:0] NEED_MAX = NEED_W'(63);
 
   // function pick
-  logic signed [    DEF_W-1:0]                deficit_r    [NUM_FN];
-  logic signed [    DEF_W-1:0]                deficit_nxt  [NUM_FN];
+  logic signed [    DEF_W-1:0]                deficit_r       [NUM_FN];
+  logic signed [    DEF_W-1:0]                deficit_nxt     [NUM_FN];
   logic        [   NUM_FN-1:0]                cur_onehot_r;
   logic        [     FN_W-1:0]                cur_r;
   logic        [   NUM_FN-1:0]                ready;
@@ -64,6 +64,9 @@ module sqs_vqm_sched_pick
   logic        [   NUM_FN-1:0][   FILL_W-1:0] fill;
   logic                                       fn_valid_r;
   logic        [     FN_W-1:0]                fn_r;
+  logic        [   NUM_FN-1:0]                fn_onehot_r;
+  logic        [   NUM_FN-1:0]                pick_onehot_r;
+  logic        [   NUM_FN-1:0]                charge_onehot_r;
 
   // queue pick
   logic        [   NUM_PQ-1:0]                own;
@@ -94,19 +97,15 @@ module sqs_vqm_sched_pick
     return seen;
   endfunction
 
+  // Functions in the pipeline are kept as one-hot copies, so the pending count
+  // needs no index compare. A charge is always the grant of the pick before,
+  // so its function is the pick register delayed by one cycle.
+
   // stay while the current function is eligible with a positive deficit
   always_comb begin
     for (int f = 0; f < NUM_FN; f++) begin
-      pending[f] = '0;
-      if (fn_valid_r && fn_r == FN_W'(f)) begin
-        pending[f] += 1'b1;
-      end
-      if (pick_valid_r && pick_fn_r == FN_W'(f)) begin
-        pending[f] += 1'b1;
-      end
-      if (i_charge_valid && i_charge_fn == FN_W'(f)) begin
-        pending[f] += 1'b1;
-      end
+      pending[f] = 2'(fn_onehot_r[f]) + 2'(pick_valid_r && pick_onehot_r[f])
+          + 2'(i_charge_valid && charge_onehot_r[f]);
       ready[f] = i_fn_elig[f] && above_r[f][pending[f]];
     end
   end
@@ -167,7 +166,7 @@ module sqs_vqm_sched_pick
   always_comb begin
     for (int f = 0; f < NUM_FN; f++) begin
       deficit_nxt[f] = deficit_r[f] + DEF_W'(signed'({1'b0, fill[f]}));
-      if (i_charge_valid && i_charge_fn == FN_W'(f)) begin
+      if (i_charge_valid && charge_onehot_r[f]) begin
         deficit_nxt[f] -= DEF_W'(signed'({1'b0, i_charge_count}));
       end
       if (!i_fn_wait[f]) begin
@@ -188,12 +187,14 @@ module sqs_vqm_sched_pick
       cur_r        <= '0;
       fn_valid_r   <= 1'b0;
       fn_r         <= '0;
+      fn_onehot_r  <= '0;
     end else begin
-      deficit_r  <= deficit_nxt;
-      above_r    <= above_nxt;
-      shift_r    <= shift;
-      fn_valid_r <= arb_any;
-      fn_r       <= stay ? cur_r : arb_idx;
+      deficit_r   <= deficit_nxt;
+      above_r     <= above_nxt;
+      shift_r     <= shift;
+      fn_valid_r  <= arb_any;
+      fn_r        <= stay ? cur_r : arb_idx;
+      fn_onehot_r <= stay ? cur_onehot_r : arb_grant;
       if (arb_move) begin
         cur_onehot_r <= arb_grant;
         cur_r        <= arb_idx;
@@ -238,17 +239,21 @@ module sqs_vqm_sched_pick
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rr_mask_r    <= '1;
-      pick_valid_r <= 1'b0;
-      pick_fn_r    <= '0;
-      pick_pq_r    <= '0;
-      pick_cq_r    <= '0;
+      rr_mask_r       <= '1;
+      pick_valid_r    <= 1'b0;
+      pick_fn_r       <= '0;
+      pick_onehot_r   <= '0;
+      charge_onehot_r <= '0;
+      pick_pq_r       <= '0;
+      pick_cq_r       <= '0;
     end else begin
-      rr_mask_r    <= rr_mask_nxt;
-      pick_valid_r <= pq_valid;
-      pick_fn_r    <= fn_r;
-      pick_pq_r    <= pq_idx;
-      pick_cq_r    <= cq_idx;
+      rr_mask_r       <= rr_mask_nxt;
+      pick_valid_r    <= pq_valid;
+      pick_fn_r       <= fn_r;
+      pick_onehot_r   <= fn_onehot_r;
+      charge_onehot_r <= pick_onehot_r;
+      pick_pq_r       <= pq_idx;
+      pick_cq_r       <= cq_idx;
     end
   end
 
@@ -274,6 +279,9 @@ module sqs_vqm_sched_pick
   a_pick_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pq_valid |-> i_pq_owned[pq_idx] && i_pq_owner[pq_idx] == fn_r);
+  a_charge_follows_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_charge_valid |-> charge_onehot_r == NUM_FN'(1) << i_charge_fn);
   a_stay_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stay |-> i_fn_elig[cur_r]);
 `endif
