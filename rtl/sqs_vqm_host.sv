@@ -99,6 +99,10 @@ module sqs_vqm_host
   // pointers
   logic     [ NUM_PQ-1:0][     PTR_W-1:0] sq_tail_r;
   logic     [ NUM_PQ-1:0][     PTR_W-1:0] cq_head_r;
+  logic                                   head_write_r;
+  logic     [   PQ_W-1:0]                 head_write_pq_r;
+  logic     [  PTR_W-1:0]                 head_write_value_r;
+  logic                                   head_forward;
 
   // outputs
   logic                                   hreg_valid_r;
@@ -220,7 +224,8 @@ module sqs_vqm_host
   assign chk_value = trn_data_r[PTR_W-1:0];
   assign chk_db = trn_go && (trn_kind_r == HW_SQ_DB || trn_kind_r == HW_CQ_DB);
   assign chk_drop = !i_fn_db_ok[trn_fn_r];
-  assign cur_head = cq_head_r[trn_pq_r];
+  assign head_forward = head_write_r && head_write_pq_r == trn_pq_r;
+  assign cur_head = head_forward ? head_write_value_r : cq_head_r[trn_pq_r];
   assign cur_tail = i_cq_tail[trn_pq_r];
   assign cq_entries = DIST_W'(i_cq_size[trn_pq_r]) + DIST_W'(1);
   assign dist_head_value = (chk_value >= cur_head) ? DIST_W'(chk_value - cur_head)
@@ -248,13 +253,30 @@ module sqs_vqm_host
   assign chk_cq_write = chk_db && !chk_drop && !chk_bad_reg && !chk_bad_value
       && trn_kind_r == HW_CQ_DB;
 
+  // A CQ head is written to the table in the cycle after its check, which
+  // keeps the check off the write enables of every head. The next check takes
+  // the pending head by forwarding, and a create of the CQ in the check cycle
+  // cancels the write, as the create came later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_write_r <= 1'b0;
+    end else begin
+      head_write_r <= chk_cq_write && !(i_cq_create_valid && i_cq_create_pq == trn_pq_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_write_pq_r    <= trn_pq_r;
+    head_write_value_r <= chk_value;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sq_tail_r <= '0;
       cq_head_r <= '0;
     end else begin
       if (chk_sq_write) sq_tail_r[trn_pq_r] <= chk_value;
-      if (chk_cq_write) cq_head_r[trn_pq_r] <= chk_value;
+      if (head_write_r) cq_head_r[head_write_pq_r] <= head_write_value_r;
       if (i_sq_create_valid) sq_tail_r[i_sq_create_pq] <= '0;
       if (i_cq_create_valid) cq_head_r[i_cq_create_pq] <= '0;
     end
@@ -273,12 +295,11 @@ module sqs_vqm_host
       dberr_r       <= '0;
       db_drop_r     <= 1'b0;
     end else begin
-      if (chk_cq_write) begin
-        cqh_valid_r <= 1'b1;
+      // a cq head doorbell goes on only when the output is free
+      if (cqh_free) begin
+        cqh_valid_r <= chk_cq_write;
         cqh_pq_r    <= trn_pq_r;
         cqh_head_r  <= chk_value;
-      end else if (i_cqh_ready) begin
-        cqh_valid_r <= 1'b0;
       end
       adv_valid_r   <= chk_cq_write;
       adv_pq_r      <= trn_pq_r;
@@ -397,6 +418,9 @@ module sqs_vqm_host
   a_pq_in_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       trn_valid_r && trn_in_range_r |-> 32'(trn_pq_r) < NUM_PQ);
+
+  a_cq_write_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_cq_write |-> cqh_free);
 
   a_head_within_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
