@@ -139,6 +139,17 @@ layout repair; synthesis trades spare time for area, so a met clock shows a
 small slack. Cells, registers and area by unit are in
 [syn/README.rst](syn/README.rst).
 
+The SR-IOV queue manager `sqs_vqm` is synthesized alone with its own
+constraints (`make synth SYNTH_TOP=sqs_vqm SYNTH_F=rtl/sqs_vqm.f
+SYNTH_SDC=syn/sqs_vqm.sdc` and the sizes below). It meets 1.875 ns at every
+shipped size.
+
+| sizes (tags/queues/VFs) | size arguments | slack | area | cells | registers |
+| --- | --- | --- | --- | --- | --- |
+| 1024/64/15 | `NUM_TAGS=1024 NUM_IOQ=64 NUM_VF=15` | 5 ps | 13,004.0 um2 | 106,240 | 18,770 |
+| 64/1/1 | `NUM_TAGS=64 NUM_IOQ=1 NUM_VF=1` | 4 ps | 1,849.4 um2 | 13,489 | 3,524 |
+| 4096/128/63 | `NUM_TAGS=4096 NUM_IOQ=128 NUM_VF=63` | 19 ps | 34,690.7 um2 | 297,877 | 45,988 |
+
 | sizes (tags/queues/engines) | make command | slack | area | cells | registers | macros |
 | --- | --- | --- | --- | --- | --- | --- |
 | 1024/64/4 | `make synth` | 5 ps | 25,061.4 um2 | 145,256 | 31,017 | 22 |
@@ -230,11 +241,14 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
   passes in both simulators today only by event order.
 - The specification does not say what an APB access does that spans
   `i_rst_n`. Such an access trips the assertion `a_addr_stable`.
-- The fetch scheduler of `sqs_vqm` alone, at 63 VFs, 128 I/O queues and 1024
-  tags, meets 533 MHz in synthesis only after its layout repair estimate
-  (25 ps). The netlist as written misses by 320 ps, from the sizing stage's
-  function through the in-pipeline count of the function pick to the
-  function arbiter's pointer.
+- `sqs_vqm` meets 533 MHz at its three shipped sizes only by the layout
+  repair estimate of synthesis (4 to 19 ps). Its netlist as written misses by
+  276 ps at 1024/64/15, 309 ps at 64/1/1 and 357 ps at 4096/128/63, at the
+  32-bit counters of `sqs_vqm_csr` and the shutdown timers of `sqs_vqm_fn`.
+  The fetch scheduler alone, at 63 VFs, 128 I/O queues and 1024 tags, meets
+  with 47 ps by the estimate, and its written netlist misses by 178 ps, from
+  the picked function through the owner match of the SQ pick to its
+  round-robin mask.
 - A new function minimum reaches the scheduler's free pool two cycles after
   it is written. Minimums change only while their function is quiet, but a
   grant to another function in those two cycles may use slots just reserved.
@@ -254,4 +268,6 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
   out for a VF that is now FAILED, and CC.EN falling in FAILED, which takes a
   single cycle, does not delete that queue.
 - The unit tests of `sqs_vqm_fn` and `sqs_vqm_cmd` run at the default sizes
-  only, and the timing of both units has not yet been measured by synthesis.
+  only. `sqs_vqm_host`, `sqs_vqm_map`, `sqs_vqm_csr` and `sqs_vqm_cpl` have
+  no unit test, so the doorbell path, the function table writes and the
+  registers of `sqs_vqm` are not simulated by any test of the list.
