@@ -203,9 +203,9 @@ Squaresail-ERU control
 ~~~~~~~~~~~~~~~~~~~~~~
 
 These ports connect by name to the ports of Squaresail-ERU with the same
-meaning (``o_hcmd_*`` to ``i_hcmd_*`` and so on). ``i_gfence`` is its
-``o_gfence``, ``i_adm_sq_size`` and ``i_adm_cq_size`` its ``o_adm_sq_size``
-and ``o_adm_cq_size``, and the event stream its ``o_evt_*``.
+meaning (``o_hcmd_*`` to ``i_hcmd_*``, ``i_fevt_*`` to ``o_fevt_*`` and so on).
+``i_gfence`` is its ``o_gfence``, and ``i_adm_sq_size`` and ``i_adm_cq_size``
+are its ``o_adm_sq_size`` and ``o_adm_cq_size``.
 
 =================== ===== ========= ==========================================
 port                dir   width     meaning
@@ -214,8 +214,9 @@ o_hcmd_valid        out   1         hardware queue command
 i_hcmd_ready        in    1         taken
 o_hcmd_op           out   4         CREATE_SQ, CREATE_CQ, DELETE_SQ, DELETE_CQ
 o_hcmd_ticket       out   4         ticket, returned with the done
-o_hcmd_qid          out   PQ_W      queue
-o_hcmd_cqid         out   PQ_W      bound CQ of CREATE_SQ
+o_hcmd_sqid         out   PQ_W      SQ of CREATE_SQ and DELETE_SQ
+o_hcmd_cqid         out   PQ_W      CQ of CREATE_CQ and DELETE_CQ, bound CQ
+                                    of CREATE_SQ
 i_hdone_valid       in    1         done of a hardware command
 o_hdone_ready       out   1         taken
 i_hdone_ticket      in    4         ticket
@@ -231,15 +232,23 @@ i_cq_busy           in    NUM_PQ    per CQ, completion taken but not written
 o_cqe_drop_valid    out   1         a completion taken on ``o_cqe`` dropped
 o_cqe_drop_cqid     out   PQ_W      its CQ
 o_contain_mask      out   NUM_PQ    PQs owned by a VF
-i_evt_valid         in    1         event
-i_evt_class         in    4         class
-i_evt_sev           in    2         severity taken
-i_evt_contained     in    1         CQ-attributed event on a masked PQ
-i_evt_qid_valid     in    1         event names a queue
-i_evt_qid           in    PQ_W      queue
-i_evt_tag_valid     in    1         event names a tag
-i_evt_tag           in    TAG_W     tag
+i_fevt_valid        in    1         function event (contained event)
+o_fevt_ready        out   1         taken
+i_fevt_qid          in    PQ_W      its PQ
+i_evs_valid         in    1         event stream
+i_evs_class         in    4         class
+i_evs_sev           in    2         severity taken
+i_evs_func          in    1         contained event
+i_evs_src           in    5         source
+i_evs_qid_valid     in    1         event names a queue
+i_evs_qid           in    PQ_W      queue
+i_evs_tag_valid     in    1         event names a tag
+i_evs_tag           in    TAG_W     tag
 =================== ===== ========= ==========================================
+
+A function event is taken in every cycle in which the event stream carries no
+event that is not contained. Contained events on the event stream are left to
+the function-event port.
 
 Host register writes
 --------------------
@@ -320,7 +329,7 @@ owner, the index of the first entry and a count of 1 to 8 entries. An SQ is
 eligible when all of the following hold:
 
 * it exists and no delete has been sent for it, and no queue-severity event
-  of Squaresail-ERU has named it;
+  of Squaresail-ERU's event stream that is not contained has named it;
 * its owner is granted fetch (see `Function reset`_) and ``i_gfence`` is low;
 * its fetch head differs from its tail;
 * its bound CQ has at least one credit;
@@ -469,10 +478,10 @@ after SHN_WAIT was entered, the teardown runs and ends in SHN_DONE. CC.SHN
 written 10 in READY or SHN_WAIT runs the teardown at once. Any other SHN write
 changes nothing.
 
-Fatal events. An event on Squaresail-ERU's event stream with
-``i_evt_contained`` set makes the owner of ``i_evt_qid`` fatal if it is a VF.
-An event of command or queue severity whose queue is the admin SQ of a VF
-(its base) makes that VF fatal. A fatal VF in READY, SHN_WAIT or ENABLING runs
+Fatal events. A function event taken on ``i_fevt`` makes the owner of its PQ
+fatal if it is a VF. An event on the event stream that is not contained, of
+command or queue severity, whose queue is the admin SQ of a VF (its base)
+makes that VF fatal. A fatal VF in READY, SHN_WAIT or ENABLING runs
 its teardown to FAILED. Events on a VF's I/O queues stay with the queue, as
 Squaresail-ERU handles them.
 
