@@ -335,22 +335,29 @@ eligible when all of the following hold:
 * its bound CQ has at least one credit;
 * its owner has at least one free slot.
 
-The count is the smallest of 8, the entries from the fetch head to the tail
-or to the end of the SQ (a grant never wraps), the owner's free slots and the
-bound CQ's credits. The fetch head then advances by the count, wrapping to 0
-past the SQ's last entry. Each grant is sized on the state left by every grant
-before it, so back-to-back grants never exceed a limit.
+The count is at most the smallest of 8, the entries from the fetch head to the
+tail or to the end of the SQ (a grant never wraps), the owner's free slots and
+the bound CQ's credits. The fetch head then advances by the count, wrapping to
+0 past the SQ's last entry. Each grant is sized on the state left by every
+grant before it, so back-to-back grants never exceed a limit. Changes that
+raise a limit (fetch returns, releases, refused inserts, CQ head doorbells,
+SQ tail doorbells, a new minimum) reach the sizing up to three cycles late, so
+a grant may be smaller than the limit of its cycle, never larger. A queue that
+has just been created gets no grant for three cycles.
 
 Functions are served by deficit round robin counted in commands. Each function
-has a deficit. The scheduler visits functions in ring order. When it arrives
-at a function with an eligible SQ, it adds the function's weight (1 to 255) to
-the deficit and grants to that function while the deficit is positive and the
-function has an eligible SQ, subtracting each grant's count. It then moves to
-the next function with an eligible SQ. A function left while it still has
-entries waiting keeps its deficit, so a function that waited for slots is
-served by its weight once slots are free. A function with no entry waiting in
-any SQ has its deficit set to 0. Inside a function the admin SQ is granted
-first whenever it is eligible, then the I/O SQs in round robin.
+has a deficit, and each grant subtracts its count from its function's deficit.
+The scheduler serves the eligible functions with a positive deficit in ring
+order, staying on a function while its deficit is positive and it has an
+eligible SQ. When no eligible function has a positive deficit, a new round
+adds to the deficit of every eligible function its weight (1 to 255) times
+the smallest power of two that makes every such deficit positive, so rounds
+need no idle cycle and the shares follow the weights. A function that is not
+eligible while it still has entries waiting keeps its deficit, so a function
+that waited for slots is served by its weight once slots are free. A function
+with no entry waiting in any SQ has its deficit set to 0. Inside a function
+the admin SQ is granted first whenever it is eligible, then the I/O SQs in
+round robin.
 
 The grant order is not predicted exactly by the reference model. The model
 checks every grant against the limits above, and the shares are a target.
