@@ -20,7 +20,7 @@ include tools/flow.mk
 SIZE_DEFINES = -DSQS_NUM_TAGS=$(NUM_TAGS) -DSQS_NUM_IOQ=$(NUM_IOQ) -DSQS_NUM_DMA=$(NUM_DMA)
 
 # NUM_TAGS:NUM_IOQ:NUM_DMA of every shipped build
-BUILD_SIZES := 1024:64:4 64:1:1 4096:128:8 64:128:8 4096:1:1
+BUILD_SIZES := 1024:64:4 64:1:1 4096:128:8 64:128:8 4096:1:1 1024:64:3
 
 # common pieces checked one top at a time: module,PARAMETER=VALUE,..
 COMMON_BUILDS := \

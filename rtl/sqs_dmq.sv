@@ -481,8 +481,21 @@ module sqs_dmq
   logic [  DE_W-1:0]            busy_de_r;
   logic [ TAG_W-1:0]            busy_evt_tag_r;
   logic [ GEN_W-1:0]            busy_evt_gen_r;
+  logic [ TAG_W-1:0]            busy_grant_tag;
+  logic [ GEN_W-1:0]            busy_grant_gen;
 
   assign busy_hit = tap_query_busy;
+
+  // The grant is one-hot, so the report is picked by it. An index of DE_W
+  // bits would reach past the last engine when NUM_DE is not a power of two.
+  always_comb begin
+    busy_grant_tag = '0;
+    busy_grant_gen = '0;
+    for (int d = 0; d < NUM_DE; d++) begin
+      busy_grant_tag |= busy_tag_r[d] & {TAG_W{busy_grant[d]}};
+      busy_grant_gen |= busy_gen_r[d] & {GEN_W{busy_grant[d]}};
+    end
+  end
 
   sqs_rr_arb #(
       .N(NUM_DE)
@@ -519,8 +532,8 @@ module sqs_dmq
     end
     if (busy_any) begin
       busy_de_r      <= busy_grant_de;
-      busy_evt_tag_r <= busy_tag_r[busy_grant_de];
-      busy_evt_gen_r <= busy_gen_r[busy_grant_de];
+      busy_evt_tag_r <= busy_grant_tag;
+      busy_evt_gen_r <= busy_grant_gen;
     end
   end
 

@@ -216,9 +216,6 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
 - The specification leaves open the result of a RESET_ENGINE pushed while a
   controller reset sequence runs, and of one taken in the cycle a normal
   shutdown starts; the tests accept any result there.
-- `sqs_dmq` indexes its busy-report registers past their end when NUM_DMA is
-  not a power of two (synthesis warns at 3). The shipped sizes 1, 4 and 8 are
-  not affected.
 - The reference model cannot see the table's output buffers. After two error
   reports of one engine meet while those outputs are busy, it accepts a
   controller-fatal event for the rest of the run.
