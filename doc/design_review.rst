@@ -164,3 +164,25 @@ acknowledge, and a completion in each buffer position when a list empties.
      - high
      - Every wait of the sequence is bounded by QSC_TIMEOUT. A wait that runs out raises a controller-fatal QSC_TIMEOUT naming the engine, and the stage is passed without cutting a transaction.
      - ``eru_settle_done_low``, ``eru_settle_held_msix``, ``eru_settle_held_write``, proof ``sqs_dmq``
+
+Changes of release 1.1
+----------------------
+
+The changes of release 1.1 to the single-engine reset, to firmware commands
+that meet a controller reset and to the end of a normal shutdown are listed in
+the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 32 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 23
+     - RESET_ENGINE on RD0, whose engine never raises its reset done, or never lowers it or its quiesce acknowledge once both requests have fallen. Only the drain of a single-engine reset had a timeout, so the command waits with no event, the descriptor port of RD0 is never served again and CSTS shows a healthy controller until the host resets it.
+     - high
+     - Each of the three waits of a single-engine reset is bounded by QSC_TIMEOUT. A wait that runs out raises a controller-fatal QSC_TIMEOUT naming the engine, and the reset then holds its phase until the controller reset ends the command FLUSHED. No engine is reset after a drain timeout of a single-engine reset.
+     - ``eru_erst_stuck_done_low``, ``eru_erst_stuck_done_high``, ``eru_erst_stuck_ack_high``, ``eru_reset_engine_timeout``, proof ``sqs_dmq``

@@ -588,6 +588,26 @@ tag is already ABORTING). Once the engine has drained it is reset, both
 requests fall, and the command ends OK when the engine has lowered both
 acknowledges.
 
+Each of the three waits of a single-engine reset is bounded by its own count
+of ``QSC_TIMEOUT`` cycles, started when the wait starts.
+
+======= ============================== =========================================
+wait    starts                         ends when
+======= ============================== =========================================
+drain   the command is taken           the engine has drained and has
+                                       ``i_erst_done`` low
+reset   the reset request rises        the engine raises ``i_erst_done``
+release both requests fall             the engine has lowered ``i_qsc_ack`` and
+                                       ``i_erst_done``
+======= ============================== =========================================
+
+A wait that has not ended within ``QSC_TIMEOUT`` cycles raises one QSC_TIMEOUT
+event naming the engine, as a stage of the controller sequence does, and the
+event is controller-fatal. The single-engine reset then stays in its phase with
+its requests held, so an engine whose reset done is missing is held in reset
+and no engine is reset without its quiesce acknowledge. The command ends
+FLUSHED at the controller reset that the host issues after the fatal event.
+
 Controller
 ----------
 

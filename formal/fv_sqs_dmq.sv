@@ -221,6 +221,9 @@ module fv_sqs_dmq
       && u_dmq.u_props.one_live_r && erst_req_q_r != '0);
   c_reset_unacked :
   cover property (@(posedge i_clk) i_rst_n && (erst_req & ~erst_req_q_r & ~i_qsc_ack) != '0);
+  c_one_timeout :
+  cover property (@(posedge i_clk) i_rst_n && !i_resetting && timeout_valid
+      && u_dmq.u_props.one_live_r && erst_req != '0);
   c_fatal_hold :
   cover property (@(posedge i_clk) i_rst_n && i_quiesce_all && !i_resetting
       && u_dmq.u_props.one_live_r && !eng_rst_ready);

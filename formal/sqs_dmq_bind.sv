@@ -24,5 +24,6 @@ bind sqs_dmq sqs_dmq_props u_props (
     .i_evt_qsc_timeout_eng  (o_evt_qsc_timeout_eng),
     .i_eng_rst_valid        (i_eng_rst_valid),
     .i_eng_rst_ready        (o_eng_rst_ready),
-    .i_eng_rst_done         (o_eng_rst_done)
+    .i_eng_rst_done         (o_eng_rst_done),
+    .i_qsc_timeout          (i_qsc_timeout)
 );

@@ -36,10 +36,17 @@ module sqs_dmq_props
     // single-engine reset
     input logic i_eng_rst_valid,
     input logic i_eng_rst_ready,
-    input logic i_eng_rst_done
+    input logic i_eng_rst_done,
+
+    input logic [TIMEOUT_W-1:0] i_qsc_timeout
 );
 
   localparam int BURST_W = 16;
+`ifdef FORMAL
+  localparam int WAIT_W = 6;
+`else
+  localparam int WAIT_W = TIMEOUT_W + 1;
+`endif
   localparam int NUM_STAGES = 5;
 
   function automatic int stage_of(int e);
@@ -221,6 +228,47 @@ module sqs_dmq_props
     end
   end
 
+  // Cycles that one wait of a single-engine reset has lasted. A wait starts
+  // at the take and at every change of a reset request, where the unit loads
+  // its timer with the timeout of the cycle before. The count saturates, so
+  // the formal build keeps it narrow.
+  logic                 held;
+  logic                 one_move;
+  logic                 one_timeout_r;
+  logic [   WAIT_W-1:0] one_wait;
+  logic [   WAIT_W-1:0] one_wait_r;
+  logic [TIMEOUT_W-1:0] one_limit;
+  logic [TIMEOUT_W-1:0] one_limit_r;
+  logic [TIMEOUT_W-1:0] timeout_q_r;
+
+  assign held = i_quiesce_all || i_resetting;
+  assign one_move = i_erst_req != erst_q_r;
+  assign one_wait = one_move ? '0 : one_wait_r;
+  assign one_limit = one_move ? timeout_q_r : one_limit_r;
+
+  always_ff @(posedge i_clk) begin
+    timeout_q_r <= i_qsc_timeout;
+    one_limit_r <= one_take ? i_qsc_timeout : one_limit;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || one_take || !one_live_r || held) begin
+      one_wait_r <= '0;
+    end else if (one_wait != '1) begin
+      one_wait_r <= one_wait + 1'b1;
+    end else begin
+      one_wait_r <= one_wait;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || one_take) begin
+      one_timeout_r <= 1'b0;
+    end else if (one_live_r && i_evt_qsc_timeout_valid) begin
+      one_timeout_r <= 1'b1;
+    end
+  end
+
 `ifdef FORMAL
   `include "fv_check.svh"
 
@@ -237,6 +285,7 @@ module sqs_dmq_props
   logic one_quiesce_ok;
   logic one_take_ok;
   logic one_done_ok;
+  logic one_bounded_ok;
 
   assign qsc_rerise_ok = (qsc_rise & ack_q_r) == '0;
   assign erst_quiesced_ok = (i_erst_req & ~i_qsc_req) == '0;
@@ -250,6 +299,8 @@ module sqs_dmq_props
   assign one_quiesce_ok = !one_take || !(i_quiesce_all || i_resetting);
   assign one_take_ok = !one_take || !one_live_r || i_eng_rst_done;
   assign one_done_ok = !i_eng_rst_done || one_live_r;
+  assign one_bounded_ok = !one_live_r || held || one_timeout_r || i_evt_qsc_timeout_valid
+      || i_eng_rst_done || TIMEOUT_W'(one_wait) <= one_limit;
 
   // engine handshakes
   `SQS_FV_CHECK(1, p_qsc_rerise, qsc_rerise_ok)
@@ -268,6 +319,7 @@ module sqs_dmq_props
   `SQS_FV_CHECK(1, p_one_quiesce, one_quiesce_ok)
   `SQS_FV_CHECK(1, p_one_take, one_take_ok)
   `SQS_FV_CHECK(1, p_one_done, one_done_ok)
+  `SQS_FV_CHECK(1, p_one_bounded, one_bounded_ok)
 
 `else
 
@@ -310,6 +362,10 @@ module sqs_dmq_props
       one_take |-> !one_live_r || i_eng_rst_done);
   p_one_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_eng_rst_done |-> one_live_r);
+  p_one_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      one_live_r && !held && !one_timeout_r && !i_evt_qsc_timeout_valid && !i_eng_rst_done
+      |-> TIMEOUT_W'(one_wait) <= one_limit);
 
 `endif
 

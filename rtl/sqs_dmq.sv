@@ -147,7 +147,7 @@ module sqs_dmq
   logic                                  engines_held;
   logic                                  one_quiesced;
   logic                                  one_drained;
-  logic                                  one_idle;
+  logic                                  one_stuck;
   logic                                  one_acked;
   logic                                  one_reset_done;
   logic                                  one_reset_go;
@@ -337,26 +337,23 @@ module sqs_dmq
     one_de_nxt = one_de_r;
     one_done_nxt = 1'b0;
 
+    // Each wait has its own QSC_TIMEOUT count. A wait that runs out raises the
+    // event and holds the reset in its phase, because the event is fatal and
+    // the controller reset that follows takes over from it.
     if (quiesce_fall) begin
       one_state_nxt = ONE_IDLE;
-    end else if (!engines_held) begin
+    end else if (!engines_held && !one_stuck) begin
       case (one_state_r)
         ONE_IDLE: begin
           if (one_take) begin
             one_state_nxt = ONE_DRAIN;
             one_de_nxt = i_eng_rst_de;
-            timer_load = 1'b1;
-            timed_out_nxt = 1'b0;
           end
         end
 
         ONE_DRAIN: begin
           if (one_reset_go) begin
             one_state_nxt = ONE_RESET;
-          end else if (expired && !timed_out_r && !one_drained) begin
-            timed_out_nxt   = 1'b1;
-            timeout_evt_nxt = 1'b1;
-            timeout_eng_nxt = one_eng;
           end
         end
 
@@ -375,6 +372,15 @@ module sqs_dmq
 
         default: ;
       endcase
+
+      if (one_state_nxt != one_state_r && one_state_nxt != ONE_IDLE) begin
+        timer_load = 1'b1;
+        timed_out_nxt = 1'b0;
+      end else if (one_state_r != ONE_IDLE && one_state_nxt != ONE_IDLE && expired) begin
+        timed_out_nxt   = 1'b1;
+        timeout_evt_nxt = 1'b1;
+        timeout_eng_nxt = one_eng;
+      end
     end
   end
 
@@ -384,11 +390,10 @@ module sqs_dmq
   assign one_sel_nxt = NUM_DE'(1) << one_de_nxt;
   assign one_quiesced = (qsc_req_r[ENG_RD0+:NUM_DE] & one_sel) != '0;
   assign one_drained = (drained[ENG_RD0+:NUM_DE] & one_sel) != '0;
-  assign one_idle = (tap_idle[ENG_RD0+:NUM_DE] & one_sel) != '0;
   assign one_acked = (i_qsc_ack[ENG_RD0+:NUM_DE] & one_sel) != '0;
   assign one_reset_done = (i_erst_done[ENG_RD0+:NUM_DE] & one_sel) != '0;
-  assign one_reset_go = one_quiesced && !one_reset_done
-      && (one_drained || (timed_out_r && one_idle));
+  assign one_reset_go = one_quiesced && one_drained && !one_reset_done;
+  assign one_stuck = timed_out_r && one_state_r != ONE_IDLE;
   assign engines_held = i_quiesce_all || i_resetting;
   assign o_eng_rst_ready = (one_state_r == ONE_IDLE) && !engines_held;
   assign one_take = i_eng_rst_valid && o_eng_rst_ready;
@@ -623,6 +628,27 @@ module sqs_dmq
     end
   end
 
+  // Cycles that one wait of a single reset has lasted. A wait that outlasts
+  // the timeout loaded when it started must have raised its event.
+  logic               one_waiting;
+  logic               one_moving;
+  logic [TIMEOUT_W:0] one_wait_q;
+  logic [TIMEOUT_W:0] one_limit_q;
+
+  assign one_moving  = one_state_nxt != one_state_r;
+  assign one_waiting = one_state_r != ONE_IDLE && !engines_held && !one_stuck;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || one_moving || !one_waiting) begin
+      one_wait_q <= '0;
+    end else begin
+      one_wait_q <= one_wait_q + 1;
+    end
+    if (!i_rst_n || one_moving) begin
+      one_limit_q <= {1'b0, i_qsc_timeout};
+    end
+  end
+
   assign prev_stage_engines = stage_mask(stage_r - 1'b1);
   assign one_engine = $onehot0(one_qsc) && $onehot0(o_de_hold);
 
@@ -647,6 +673,14 @@ module sqs_dmq
   a_seq_wait_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       seq_waiting |-> seq_wait_q <= seq_limit_q + 1'b1);
+  a_one_wait_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      one_waiting |-> one_wait_q <= one_limit_q);
+  a_one_timeout_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      one_stuck && !engines_held && !quiesce_fall |=> one_state_r == $past(
+      one_state_r
+  ));
   a_seq_one_timeout :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       timeout_evt_nxt && i_resetting |-> !timed_out_r);

@@ -798,6 +798,8 @@ package sqs_ref_pkg;
     int reset_engines[int];
     bit erst_busy[NUM_ENG];
     longint erst_settled[NUM_ENG];
+    longint one_wait_at[NUM_ENG];
+    bit one_stall_seen[NUM_ENG];
     bit seq_erst[NUM_ENG];
     bit seq_done[NUM_ENG];
     sqs_ref_levels_t last;
@@ -921,6 +923,8 @@ package sqs_ref_pkg;
         erst_settled[e] = -1;
         seq_erst[e] = 0;
         seq_done[e] = 0;
+        one_wait_at[e] = -1;
+        one_stall_seen[e] = 0;
       end
       last_valid = 0;
       qctl_stall = 0;
@@ -2359,6 +2363,7 @@ package sqs_ref_pkg;
         end
         if (lv.erst_req[e] && !p.erst_req[e]) check_erst(e, lv, p);
         if (lv.erst_done[e] && !p.erst_done[e] && seq_on && seq_erst[e]) seq_done[e] = 1;
+        track_one_wait(e, lv, p);
         track_engine_reset(e, lv);
       end
       if (seq_on) track_stages(lv);
@@ -2439,6 +2444,35 @@ package sqs_ref_pkg;
       erst_busy[e] = busy;
     endfunction
 
+    // Waits of a single-engine reset, each bounded by QSC_TIMEOUT: the drain from the quiesce
+    // request, the reset from the reset request and the release from the fall of both
+    // requests. A wait that runs out raises a controller-fatal QSC_TIMEOUT, which then holds
+    // the reset until a controller reset flushes it.
+    function void track_one_wait(int e, sqs_ref_levels_t lv, sqs_ref_levels_t p);
+      if (e < ENG_RD0 || e >= ENG_CQP) return;
+      if (seq_on || shn_silent || fatal_seen || !engine_reset_asked(e)) begin
+        one_wait_at[e] = -1;
+        return;
+      end
+      if (lv.qsc_req[e] && !p.qsc_req[e] || lv.erst_req[e] != p.erst_req[e]) begin
+        one_wait_at[e] = now;
+      end else if (!lv.qsc_req[e] && !lv.erst_req[e] && !lv.qsc_ack[e] && !lv.erst_done[e]) begin
+        one_wait_at[e] = -1;
+      end
+      if (one_wait_at[e] >= 0 && !one_stall_seen[e] && now - one_wait_at[e] > longint'(qsc_timeout) + 16)
+      begin
+        one_stall_seen[e] = 1;
+        error($sformatf("single-engine reset of engine %0d waited %0d cycles with no QSC_TIMEOUT (QSC_TIMEOUT %0d)",
+                        e, now - one_wait_at[e], qsc_timeout));
+      end
+    endfunction
+
+    function bit one_overdue();
+      for (int e = 0; e < NUM_ENG; e++)
+      if (one_wait_at[e] >= 0 && now - one_wait_at[e] + 4 >= longint'(qsc_timeout)) return 1;
+      return 0;
+    endfunction
+
     function bit engine_reset_asked(int e);
       foreach (reset_engines[t]) if (reset_engines[t] + 1 == e) return 1;
       return 0;
@@ -2448,7 +2482,7 @@ package sqs_ref_pkg;
       for (int e = 0; e < NUM_ENG; e++)
       if (lv.qsc_req[e] && qsc_rise[e] >= 0 && now - qsc_rise[e] + 4 >= longint'(qsc_timeout))
         return 1;
-      return 0;
+      return one_overdue();
     endfunction
 
     // waits of the reset sequence: a drain wait from the stage becoming eligible, a

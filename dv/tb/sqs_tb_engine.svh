@@ -20,6 +20,8 @@ virtual class sqs_engine_base;
   bit hold_ack;
   bit hold_done;
   bit hold_release;
+  bit keep_ack;
+  bit keep_done;
 
   // cycles an acknowledge stays high after its request falls
   int linger;
@@ -80,10 +82,11 @@ virtual class sqs_engine_base;
 
   // A request that falls alone leaves the other acknowledge as it is, so a reset request
   // taken back while the quiesce request stays high leaves the engine quiesced. The hold
-  // flags let a test keep the engine in one phase of the handshake.
+  // flags let a test keep the engine in one phase of the handshake, and the keep flags
+  // leave one acknowledge high after its request falls.
   function void drive_handshake();
     if (!qsc_req) begin
-      if (!hold_release) begin
+      if (!hold_release && !keep_ack) begin
         if (qsc_ack && ack_left > 0) begin
           ack_left--;
         end else begin
@@ -99,7 +102,7 @@ virtual class sqs_engine_base;
       end
     end
     if (!erst_req) begin
-      if (!hold_release) begin
+      if (!hold_release && !keep_done) begin
         if (erst_done && done_left > 0) begin
           done_left--;
         end else begin

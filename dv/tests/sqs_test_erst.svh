@@ -475,11 +475,149 @@ class sqs_test_erst_meet extends sqs_test_directed;
   endtask
 endclass
 
+// RESET_ENGINE on an engine stuck in one level of its handshake: reset done never rises
+// (done_low), reset done or the quiesce acknowledge never falls once both requests have
+// fallen (done_high, ack_high)
+class sqs_test_erst_stuck extends sqs_test_event_base;
+  // long enough for a data engine under traffic to drain
+  localparam int TIMEOUT = 3000;
+
+  string fault;
+  int de;
+
+  function new(string name, string fault, int de);
+    super.new(name);
+    this.fault = fault;
+    this.de = de;
+    max_cycles = 200000;
+  endfunction
+
+  function void set_fault(bit on);
+    sqs_engine_base model = env.engines[de];
+    model.hold_done = on && fault == "done_low";
+    model.keep_done = on && fault == "done_high";
+    model.keep_ack = on && fault == "ack_high";
+  endfunction
+
+  // the cycle the stuck wait started, once the ports show it
+  task wait_for_stuck_wait(int e, output longint started);
+    int cycles = 0;
+    while (cycles < TIMEOUT && vif.o_erst_req[e] !== 1'b1) begin
+      env.wait_cycles(1);
+      cycles++;
+    end
+    check(vif.o_erst_req[e] === 1'b1, $sformatf("engine %0d got no reset request", e));
+    settle();
+    started = probe.erst_rise[e];
+    if (fault == "done_low") begin
+      return;
+    end
+    while (cycles < 2 * TIMEOUT && vif.o_erst_req[e] !== 1'b0) begin
+      env.wait_cycles(1);
+      cycles++;
+    end
+    check(vif.o_erst_req[e] === 1'b0 && vif.o_qsc_req[e] === 1'b0, $sformatf(
+          "engine %0d: requests of RESET_ENGINE still high", e));
+    settle();
+    started = probe.erst_fall[e];
+  endtask
+
+  virtual task body();
+    int e = de + 1;
+    int ticket;
+    int written;
+    int timeouts;
+    longint started;
+    log_entry_t entries[$];
+    fw_done_t entry;
+    bit [31:0] irq;
+
+    start();
+    bring_up();
+    create_queues();
+    write_reg(sqs_fw::REG_QSC_TIMEOUT, TIMEOUT);
+    traffic(2000);
+
+    log_pointer(written);
+    set_fault(1'b1);
+    issue(OP_RESET_ENGINE, 0, 0, de, 0, ticket);
+    wait_for_stuck_wait(e, started);
+
+    // one fatal QSC_TIMEOUT naming the engine, a full QSC_TIMEOUT after the wait started
+    wait_cfs(TIMEOUT + 100);
+    check(vif.o_csts_cfs === 1'b1, $sformatf(
+          "%s: CSTS.CFS low %0d cycles into the stuck wait, QSC_TIMEOUT is %0d", fault,
+          now() - started, TIMEOUT));
+    check(probe.cfs_rise - started >= TIMEOUT && probe.cfs_rise - started <= TIMEOUT + 16,
+          $sformatf("%s: CSTS.CFS rose %0d cycles into the stuck wait, QSC_TIMEOUT is %0d", fault,
+                    probe.cfs_rise - started, TIMEOUT));
+    read_reg(sqs_fw::REG_IRQ_STATUS, irq);
+    check(irq[2], "IRQ_STATUS.FATAL not set by the quiesce timeout");
+
+    // the reset stays where it stopped until a controller reset takes over from it
+    env.wait_cycles(300);
+    check(!env.fw.done_by_ticket.exists(ticket), $sformatf(
+          "%s: RESET_ENGINE ended before a controller reset", fault));
+    if (fault == "done_low") begin
+      check(vif.o_erst_req[e] === 1'b1 && vif.o_qsc_req[e] === 1'b1, $sformatf(
+            "%s: engine %0d not held in reset", fault, e));
+    end else begin
+      check(vif.o_erst_req[e] === 1'b0 && probe.erst_rise[e] < started, $sformatf(
+            "%s: engine %0d reset again before the controller reset", fault, e));
+    end
+    read_new_log(written, entries);
+    timeouts = 0;
+    foreach (entries[i]) begin
+      if (entries[i].event_class == EV_QSC_TIMEOUT) begin
+        timeouts++;
+        check(entries[i].source == e && entries[i].level == SEV_FATAL, $sformatf(
+              "quiesce timeout logged as %s, engine %0d expected", describe_log(entries[i]), e));
+      end
+    end
+    check(timeouts == 1, $sformatf("%s: %0d QSC_TIMEOUT entries, one expected", fault, timeouts));
+
+    // the engine is mended, and the controller reset flushes the command
+    set_fault(1'b0);
+    env.wait_cycles(10);
+    log_pointer(written);
+    recover();
+    await(ticket, 2000, entry);
+    check(entry.result == RES_FLUSHED, $sformatf(
+          "%s: RESET_ENGINE %0d ended with result %0d, expected FLUSHED", fault, de, entry.result));
+    read_new_log(written, entries);
+    foreach (entries[i]) begin
+      check(entries[i].event_class != EV_QSC_TIMEOUT, $sformatf(
+            "%s: the controller reset logged %s", fault, describe_log(entries[i])));
+    end
+    check(vif.o_csts_cfs === 1'b0, "CSTS.CFS still set after the controller reset");
+
+    // the engine runs again
+    write_reg(sqs_fw::REG_IRQ_STATUS, 32'hf);
+    traffic(1000);
+    run_op(OP_RESET_ENGINE, 0, 0, de, 0, RES_OK);
+    traffic(1000);
+    env.drain();
+    expect_abort_count(name);
+  endtask
+endclass
+
 function automatic sqs_test create_erst_test(string name);
   case (name)
     "erst_cc_en", "erst_nssr", "erst_flr", "erst_shutdown_abrupt", "erst_shutdown_normal",
         "erst_fatal": begin
       sqs_test_erst_meet test = new(name, name.substr(5, name.len() - 1));
+      return test;
+    end
+    "erst_stuck_done_low": begin
+      sqs_test_erst_stuck test = new(name, "done_low", 0);
+      return test;
+    end
+    "erst_stuck_done_high": begin
+      sqs_test_erst_stuck test = new(name, "done_high", NUM_DMA);
+      return test;
+    end
+    "erst_stuck_ack_high": begin
+      sqs_test_erst_stuck test = new(name, "ack_high", NUM_DE - 1);
       return test;
     end
     default: return null;
