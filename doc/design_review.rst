@@ -186,3 +186,8 @@ the same form.
      - high
      - Each of the three waits of a single-engine reset is bounded by QSC_TIMEOUT. A wait that runs out raises a controller-fatal QSC_TIMEOUT naming the engine, and the reset then holds its phase until the controller reset ends the command FLUSHED. No engine is reset after a drain timeout of a single-engine reset.
      - ``eru_erst_stuck_done_low``, ``eru_erst_stuck_done_high``, ``eru_erst_stuck_ack_high``, ``eru_reset_engine_timeout``, proof ``sqs_dmq``
+   * - 24
+     - Firmware pushes RESET_ENGINE while CC.EN falls, with the done FIFO full. The command leaves the command FIFO only after the sequence and then resets the engine, while the same command taken inside the sequence ends FLUSHED, so firmware cannot know which. A command pending when the sequence starts can run after it the same way.
+     - medium
+     - Every command pushed before a controller reset ends is flushed when it leaves the command FIFO. The register block counts those commands at the head of the FIFO. A normal shutdown does not act on a single-engine reset, also one taken in the cycle the shutdown starts.
+     - ``eru_erst_pushed``, ``eru_erst_cc_en``, ``eru_erst_nssr``, ``eru_erst_flr``, ``eru_erst_shutdown_normal``

@@ -543,7 +543,8 @@ ABORT        live command with that SQID and CID found      OK
              SQ not active, or no such command              NOT_FOUND
 RESET_ENGINE data engine quiesced, reset and restarted      OK
              engine argument 2*NUM_DMA or above             INVALID
-any          controller reset while taken or pending        FLUSHED
+any          pushed before a controller reset ends, and     FLUSHED
+             not reported when it starts
 ============ ============================================== ===================
 
 A DELETE_CQ that finds its bound SQs idle or deleted waits for the CQ's
@@ -555,8 +556,14 @@ range (or 0) gives INVALID, then a queue in the wrong state gives REFUSED,
 then a CQ that is not active gives INVALID. The op codes NOP, QUEUE_FAULT and
 8 to 15 pushed by firmware end INVALID. The QID of a done entry is the CQID for
 CREATE_CQ and DELETE_CQ, the SQID for CREATE_SQ, DELETE_SQ and ABORT, and 0
-otherwise. A done entry already offered to the done FIFO when a controller
-reset starts keeps its result. A RESET_ENGINE taken during a fatal state or a
+otherwise.
+
+A controller reset ends FLUSHED every command pushed before the sequence ends,
+that is up to the edge at which STATUS leaves RESETTING (the edge of step 5).
+This includes a command pushed while the sequence runs and a command that
+waits in the command FIFO for room in the done FIFO until after the sequence.
+A done entry already offered to the done FIFO when a controller reset starts
+keeps its result. A RESET_ENGINE taken during a fatal state or an abrupt
 shutdown waits until a controller reset flushes it.
 
 Teardown of an SQ
@@ -587,6 +594,13 @@ descriptor it reports flushed aborts its tag with cause ENG_RESET (unless the
 tag is already ABORTING). Once the engine has drained it is reset, both
 requests fall, and the command ends OK when the engine has lowered both
 acknowledges.
+
+A RESET_ENGINE ends FLUSHED if a controller reset sequence runs at any time
+between its push and the offer of its done entry, and otherwise OK (INVALID
+for an engine argument of 2*NUM_DMA or above). A normal shutdown does not act
+on it, also when the command is taken in the cycle the shutdown starts. An
+abrupt shutdown or a controller-fatal event holds it in its phase until that
+controller reset comes (see `Controller reset`_).
 
 Each of the three waits of a single-engine reset is bounded by its own count
 of ``QSC_TIMEOUT`` cycles, started when the wait starts.
@@ -975,6 +989,10 @@ controller reset while the fetch engine    inserts are taken and refused in
 waits for a tag                            silent mode
 fatal event during a normal shutdown       the shutdown ends at once, CFS set
 CC.EN set while a reset sequence runs      acted on when the sequence ends
+firmware command pushed while a reset      FLUSHED, also when it leaves the
+sequence runs                              command FIFO after the sequence
+RESET_ENGINE taken in the cycle a normal   runs to its end and ends OK
+shutdown starts
 two host events (CC.EN, NSSR, FLR) during  one sequence runs; NSSRO and the
 one reset sequence                         FLR acknowledge follow the events
                                            seen
@@ -1048,6 +1066,8 @@ sqs_evt to sqs_rst, sqs_dmq  ``fatal`` level, cleared by ``q_clear``
 sqs_evt to sqs_tdn           ``qfault_pend`` per QID, ``qfault_take`` pulse,
                              after which the bit of that QID is low in the
                              next cycle
-sqs_csr to sqs_tdn           command stream and done stream, ``fwdone_free``
+sqs_csr to sqs_tdn           command stream and done stream, ``fwdone_free``,
+                             ``cmd_stale`` (the command at the head was
+                             pushed before the end of a controller reset)
 sqs_csr to others            cause-to-status table, severities, timeouts
 ============================ ================================================

@@ -17,6 +17,7 @@ module fv_sqs_tdn
     input logic   [QID_ARG_W-1:0] i_cmd_cqid,
     input logic   [ FV_CID_W-1:0] i_cmd_cid,
     input logic   [          3:0] i_cmd_eng,
+    input logic                   i_cmd_stale,
 
     input logic i_done_pop,
 
@@ -72,6 +73,7 @@ module fv_sqs_tdn
       .i_cmd_cqid          (i_cmd_cqid),
       .i_cmd_cid           (CID_W'(i_cmd_cid)),
       .i_cmd_eng           (i_cmd_eng),
+      .i_cmd_stale         (i_cmd_stale),
       .o_fwdone_valid      (fwdone_valid),
       .i_fwdone_ready      (fwdone_ready_r),
       .o_fwdone_ticket     (fwdone_ticket),

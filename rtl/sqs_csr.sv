@@ -26,6 +26,7 @@ module sqs_csr
     output logic   [QID_ARG_W-1:0] o_cmd_cqid,
     output logic   [    CID_W-1:0] o_cmd_cid,
     output logic   [          3:0] o_cmd_eng,
+    output logic                   o_cmd_stale,
 
     // done entries
     input  logic                      i_fwdone_valid,
@@ -175,6 +176,10 @@ module sqs_csr
   cmd_t                                   cmd_head;
   logic                                   cmd_push_ready;
   logic  [FIFO_COUNT_W-1:0]               cmd_count;
+  logic                                   cmd_push;
+  logic                                   cmd_pop;
+  logic  [FIFO_COUNT_W-1:0]               cmd_stale_r;
+  logic  [FIFO_COUNT_W-1:0]               cmd_stale_nxt;
   done_t                                  done_push_data;
   done_t                                  done_head;
   logic                                   done_head_valid;
@@ -344,7 +349,7 @@ module sqs_csr
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (1'b0),
-      .i_push_valid(write && offset == REG_CMD),
+      .i_push_valid(cmd_push),
       .o_push_ready(cmd_push_ready),
       .i_push_data (cmd_push_data),
       .o_pop_valid (o_cmd_valid),
@@ -359,6 +364,31 @@ module sqs_csr
   assign o_cmd_cqid   = cmd_head.cqid;
   assign o_cmd_cid    = cmd_head.cid;
   assign o_cmd_eng    = cmd_head.eng;
+
+  // Every command pushed before a controller reset ends is flushed, also one
+  // that waits for room in the done fifo until after the end. Such commands
+  // are the oldest in the fifo, so counting them is enough.
+  assign cmd_push     = write && offset == REG_CMD;
+  assign cmd_pop      = o_cmd_valid && i_cmd_ready;
+
+  always_comb begin
+    cmd_stale_nxt = cmd_stale_r;
+    if (i_ctrl_state == CST_RESETTING) begin
+      cmd_stale_nxt = cmd_count + FIFO_COUNT_W'(cmd_push && cmd_push_ready) - FIFO_COUNT_W'(cmd_pop);
+    end else if (cmd_pop && cmd_stale_r != '0) begin
+      cmd_stale_nxt = cmd_stale_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_stale_r <= '0;
+    end else begin
+      cmd_stale_r <= cmd_stale_nxt;
+    end
+  end
+
+  assign o_cmd_stale = cmd_stale_r != '0;
 
   // done fifo
   always_comb begin
@@ -459,6 +489,8 @@ module sqs_csr
       o_fwdone_ready |-> int'(o_fwdone_free) + int'(done_count) == FIFO_DEPTH);
   a_irq_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_fw_irq));
+  a_stale_in_fifo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_stale_r <= cmd_count);
 `endif
 
 endmodule

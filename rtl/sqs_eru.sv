@@ -267,6 +267,7 @@ module sqs_eru
   logic        [QID_ARG_W-1:0]               cmd_cqid;
   logic        [    CID_W-1:0]               cmd_cid;
   logic        [          3:0]               cmd_eng;
+  logic                                      cmd_stale;
   logic                                      fwdone_valid;
   logic                                      fwdone_ready;
   logic        [ TICKET_W-1:0]               fwdone_ticket;
@@ -492,6 +493,7 @@ module sqs_eru
       .i_cmd_cqid          (cmd_cqid),
       .i_cmd_cid           (cmd_cid),
       .i_cmd_eng           (cmd_eng),
+      .i_cmd_stale         (cmd_stale),
       .o_fwdone_valid      (fwdone_valid),
       .i_fwdone_ready      (fwdone_ready),
       .o_fwdone_ticket     (fwdone_ticket),
@@ -667,6 +669,7 @@ module sqs_eru
       .o_cmd_cqid       (cmd_cqid),
       .o_cmd_cid        (cmd_cid),
       .o_cmd_eng        (cmd_eng),
+      .o_cmd_stale      (cmd_stale),
       .i_fwdone_valid   (fwdone_valid),
       .o_fwdone_ready   (fwdone_ready),
       .i_fwdone_ticket  (fwdone_ticket),

@@ -12,6 +12,7 @@ module sqs_tdn
     input  logic   [QID_ARG_W-1:0] i_cmd_cqid,
     input  logic   [    CID_W-1:0] i_cmd_cid,
     input  logic   [          3:0] i_cmd_eng,
+    input  logic                   i_cmd_stale,
 
     output logic                      o_fwdone_valid,
     input  logic                      i_fwdone_ready,
@@ -215,7 +216,8 @@ module sqs_tdn
   end
 
   assign o_cmd_ready = head_empty && credit_ok_r && !qf_turn
-      && (i_flush || slot_any_free || (peek_valid_r && decide_ok && !peek_needs_slot_r));
+      && (i_flush || i_cmd_stale || slot_any_free
+          || (peek_valid_r && decide_ok && !peek_needs_slot_r));
   assign cmd_take = i_cmd_valid && o_cmd_ready;
 
   // done credits
@@ -275,6 +277,7 @@ module sqs_tdn
       .i_cmd_cqid     (i_cmd_cqid),
       .i_cmd_cid      (i_cmd_cid),
       .i_cmd_eng      (i_cmd_eng),
+      .i_cmd_stale    (i_cmd_stale),
       .o_empty        (head_empty),
       .o_claims_slot  (head_claims_slot),
       .i_turn         (head_turn),
@@ -557,7 +560,7 @@ module sqs_tdn
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cmd_take && qf_start));
   a_slot_cmd_waits_in_fifo :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cmd_take && !i_flush && cmd_needs_slot |-> slot_any_free);
+      cmd_take && !i_flush && !i_cmd_stale && cmd_needs_slot |-> slot_any_free);
   a_cmd_held_with_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(

@@ -14,6 +14,7 @@ module sqs_tdn_head
     input  logic   [QID_ARG_W-1:0] i_cmd_cqid,
     input  logic   [    CID_W-1:0] i_cmd_cid,
     input  logic   [          3:0] i_cmd_eng,
+    input  logic                   i_cmd_stale,
     output logic                   o_empty,
     output logic                   o_claims_slot,
 
@@ -125,8 +126,8 @@ module sqs_tdn_head
     case (state_r)
       H_EMPTY: begin
         if (i_cmd_take) begin
-          state_nxt = i_flush ? H_REPORT : H_LOOKUP;
-          if (i_flush) begin
+          state_nxt = (i_flush || i_cmd_stale) ? H_REPORT : H_LOOKUP;
+          if (i_flush || i_cmd_stale) begin
             result_nxt = RES_FLUSHED;
           end
         end

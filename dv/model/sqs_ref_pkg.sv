@@ -617,6 +617,7 @@ package sqs_ref_pkg;
     bit started;
     bit ended;
     bit any_result;
+    bit flush_only;
     int results[$];
     bit teardown;
     bit async;
@@ -800,6 +801,7 @@ package sqs_ref_pkg;
     longint erst_settled[NUM_ENG];
     longint one_wait_at[NUM_ENG];
     bit one_stall_seen[NUM_ENG];
+    longint seq_loose_until;
     bit seq_erst[NUM_ENG];
     bit seq_done[NUM_ENG];
     sqs_ref_levels_t last;
@@ -926,6 +928,7 @@ package sqs_ref_pkg;
         one_wait_at[e] = -1;
         one_stall_seen[e] = 0;
       end
+      seq_loose_until = -1;
       last_valid = 0;
       qctl_stall = 0;
       for (int e = 0; e < NUM_ENG; e++) begin
@@ -1035,7 +1038,11 @@ package sqs_ref_pkg;
       f.engine = int'(cmd_arg0[19:16]);
       f.cid = int'(cmd_arg1[15:0]);
       f.cycle = now;
+      // A command pushed before the sequence ends is flushed. The first cycles of an FLR
+      // sequence and the end of one that no status level marks are not seen exactly.
       if (seq_on) f.any_result = 1;
+      if (seq_on && now - seq_cycle > seq_slack) f.flush_only = 1;
+      if (!seq_on && now <= seq_loose_until) f.any_result = 1;
       fw_q.push_back(f);
       if (op == OP_RESET_ENGINE) reset_engines[ticket] = f.engine;
       if ((op == OP_DELETE_SQ) && f.sqid != 0 && f.sqid <= NUM_IOQ)
@@ -1235,6 +1242,9 @@ package sqs_ref_pkg;
 
     function void finish_fw(sqs_ref_fw f, int result, int qid);
       f.ended = 1;
+      if (f.flush_only && result != RES_FLUSHED)
+        error($sformatf("%s was pushed during a controller reset but ended with result %0d",
+                        f.name(), result));
       if (f.op == OP_RESET_ENGINE && f.must_flush && result != RES_FLUSHED)
         error($sformatf("%s ended with result %0d, but a %s took over from it in cycle %0d", f.name(),
                         result, f.abandoned_at == seq_cycle ? "controller reset" :
@@ -2205,7 +2215,24 @@ package sqs_ref_pkg;
       note($sformatf("controller reset: %s", why));
     endfunction
 
-    function void end_seq();
+    function void end_seq(bit exact);
+      sqs_ref_fw cmds[$];
+      // The sequence ended at the edge before this cycle when a status level fell or rose
+      // with it, so a command pushed in this cycle runs. Otherwise the end is known only
+      // to within the table clear.
+      foreach (fw_q[i]) cmds.push_back(fw_q[i]);
+      foreach (fw_run[i]) cmds.push_back(fw_run[i]);
+      foreach (fw_wait[i]) cmds.push_back(fw_wait[i]);
+      foreach (cmds[i]) begin
+        if (!cmds[i].flush_only) continue;
+        if (exact && cmds[i].cycle == now) begin
+          cmds[i].flush_only = 0;
+          cmds[i].any_result = 0;
+        end else if (!exact && cmds[i].cycle >= now - 16) begin
+          cmds[i].flush_only = 0;
+        end
+      end
+      if (!exact) seq_loose_until = now + 16;
       for (int t = 0; t < NUM_TAGS; t++) begin
         cur[t] = null;
         alloc_count[t] = 0;
@@ -2379,12 +2406,12 @@ package sqs_ref_pkg;
         if (!lv.rdy && !lv.cfs && lv.shst == 0 && (!seq_nssr || lv.nssro) && (!seq_flr || lv.flr_ack))
         begin
           seq_end_pending = 0;
-          end_seq();
+          end_seq(p.rdy || p.cfs || p.shst != 0 || seq_nssr && !p.nssro || seq_flr && !p.flr_ack);
         end else if (now > seq_end_cycle + 16) begin
           error($sformatf("reset sequence: CSTS not cleared (RDY %0b CFS %0b SHST %0d NSSRO %0b FLR ack %0b) 16 cycles after the MSI-X reset",
                           lv.rdy, lv.cfs, lv.shst, lv.nssro, lv.flr_ack));
           seq_end_pending = 0;
-          end_seq();
+          end_seq(0);
         end
       end else if (!lv.rdy && p.rdy && !seq_on) begin
         error("CSTS.RDY fell outside a controller reset");

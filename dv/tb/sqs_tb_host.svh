@@ -178,6 +178,8 @@ class sqs_fw;
   int pushed;
   int full_retries;
   int results[int];
+  // a test may stop the reads of DONE to fill the done FIFO
+  bit paused;
 
   localparam int APB_IDLE = 0;
   localparam int APB_SETUP = 1;
@@ -442,7 +444,7 @@ class sqs_fw;
       int waited = 0;
       bit [31:0] value;
       bit err;
-      while (!(vif.o_fw_irq === 1'b1) && !(pending > 0 && waited >= cfg.fw_poll)) begin
+      while (paused || !(vif.o_fw_irq === 1'b1) && !(pending > 0 && waited >= cfg.fw_poll)) begin
         @(posedge vif.i_clk);
         waited++;
       end

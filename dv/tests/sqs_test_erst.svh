@@ -303,7 +303,7 @@ class sqs_test_erst_meet extends sqs_test_directed;
     end
   endfunction
 
-  task controller_event_done(int d, int ticket, phase_e phase, bit either);
+  task controller_event_done(int d, int ticket, phase_e phase);
     fw_done_t entry;
     longint started = fired_at;
     env.wait_cycles(rng.range(20, 60));
@@ -314,7 +314,7 @@ class sqs_test_erst_meet extends sqs_test_directed;
     settle();
     check_order(started);
     await(ticket, 5000, entry);
-    check(entry.result == RES_FLUSHED || either && entry.result == RES_OK, $sformatf(
+    check(entry.result == RES_FLUSHED, $sformatf(
           "%s in phase %s: RESET_ENGINE %0d ended with result %0d, expected FLUSHED", source,
           phase.name(), d, entry.result));
     if (source == "nssr") begin
@@ -328,7 +328,7 @@ class sqs_test_erst_meet extends sqs_test_directed;
 
   // abrupt shutdown or fatal state: the engine's reset stays in its phase until a
   // controller reset takes over from it
-  task held_event_done(int d, int ticket, phase_e phase, bit either);
+  task held_event_done(int d, int ticket, phase_e phase);
     fw_done_t entry;
     longint started;
     if (source == "fatal") begin
@@ -343,7 +343,7 @@ class sqs_test_erst_meet extends sqs_test_directed;
       check(vif.o_csts_shst === SHST_COMPLETE, "abrupt shutdown not complete");
     end
     env.wait_cycles(200);
-    check(either || !env.fw.done_by_ticket.exists(ticket), $sformatf(
+    check(!env.fw.done_by_ticket.exists(ticket), $sformatf(
           "%s in phase %s: RESET_ENGINE %0d ended before a controller reset", source, phase.name(), d));
     started = now();
     env.pcie.disable_ctrl();
@@ -353,24 +353,22 @@ class sqs_test_erst_meet extends sqs_test_directed;
     settle();
     check_order(started);
     await(ticket, 5000, entry);
-    check(entry.result == RES_FLUSHED || either && entry.result == RES_OK, $sformatf(
+    check(entry.result == RES_FLUSHED, $sformatf(
           "%s in phase %s: RESET_ENGINE %0d ended with result %0d, expected FLUSHED", source,
           phase.name(), d, entry.result));
   endtask
 
-  // a normal shutdown lets the engine's reset run to its end
-  task normal_event_done(int d, int ticket, phase_e phase, phase_e hit);
+  // a normal shutdown lets the engine's reset run to its end, also one taken in the cycle
+  // the shutdown starts or after it
+  task normal_event_done(int d, int ticket, phase_e phase);
     fw_done_t entry;
     longint started;
     env.wait_cycles(rng.range(20, 60));
     release_holds(d);
-    // one taken with the shutdown or after it waits for the controller reset
-    if (hit != PHASE_IDLE) begin
-      await(ticket, 20000, entry);
-      check(entry.result == RES_OK, $sformatf(
-            "normal shutdown in phase %s: RESET_ENGINE %0d ended with result %0d, expected OK",
-            phase.name(), d, entry.result));
-    end
+    await(ticket, 20000, entry);
+    check(entry.result == RES_OK, $sformatf(
+          "normal shutdown in phase %s: RESET_ENGINE %0d ended with result %0d, expected OK",
+          phase.name(), d, entry.result));
     for (int cycles = 0; cycles < 70000 && vif.o_csts_shst !== SHST_COMPLETE; cycles++) begin
       env.wait_cycles(1);
     end
@@ -382,11 +380,6 @@ class sqs_test_erst_meet extends sqs_test_directed;
     ctrl_resets++;
     settle();
     check_order(started);
-    if (hit == PHASE_IDLE) begin
-      await(ticket, 5000, entry);
-      check(entry.result inside {RES_OK, RES_FLUSHED}, $sformatf(
-            "normal shutdown: RESET_ENGINE %0d taken with it ended with result %0d", d, entry.result));
-    end
   endtask
 
   // the engine runs again: a new RESET_ENGINE ends OK and a descriptor on it is carried out
@@ -417,7 +410,6 @@ class sqs_test_erst_meet extends sqs_test_directed;
     int d = rounds % NUM_DE;
     int e = d + 1;
     int ticket;
-    bit either;
     phase_e hit;
     rounds++;
 
@@ -432,14 +424,12 @@ class sqs_test_erst_meet extends sqs_test_directed;
       measured_delay = int'(env.order.event_at - fired_cycle);
       $display("measure: the %s takes effect %0d cycles after it is fired", source, measured_delay);
     end
-    // a command written in the cycle the event takes effect may be taken after it
-    either = phase == PHASE_TAKEN && variant == 0;
     if (controller) begin
-      controller_event_done(d, ticket, phase, either);
+      controller_event_done(d, ticket, phase);
     end else if (source == "shutdown_normal") begin
-      normal_event_done(d, ticket, phase, hit);
+      normal_event_done(d, ticket, phase);
     end else begin
-      held_event_done(d, ticket, phase, either);
+      held_event_done(d, ticket, phase);
     end
     engine_runs_again(d);
   endtask
@@ -474,6 +464,7 @@ class sqs_test_erst_meet extends sqs_test_directed;
     expect_abort_count(name);
   endtask
 endclass
+
 
 // RESET_ENGINE on an engine stuck in one level of its handshake: reset done never rises
 // (done_low), reset done or the quiesce acknowledge never falls once both requests have
@@ -601,11 +592,113 @@ class sqs_test_erst_stuck extends sqs_test_event_base;
   endtask
 endclass
 
+// Firmware commands pushed before a controller reset ends while the done FIFO is full, so
+// that they leave the command FIFO only after the sequence. Every one of them ends FLUSHED,
+// and a RESET_ENGINE pushed after the sequence runs.
+class sqs_test_erst_pushed extends sqs_test_directed;
+  localparam int FILL = 8;
+  localparam int STATE_RESETTING = 5;
+
+  function new(string name);
+    super.new(name);
+    max_cycles = 200000;
+  endfunction
+
+  task fifo_counts(output int commands, output int entries);
+    bit [31:0] value;
+    read_reg(sqs_fw::REG_FIFO_STATUS, value);
+    commands = int'(value[3:0]);
+    entries = int'(value[11:8]);
+  endtask
+
+  virtual task body();
+    int fillers[$];
+    int stale[$];
+    int late;
+    int ticket;
+    int commands;
+    int entries;
+    bit [31:0] status;
+    fw_done_t entry;
+
+    start();
+    bring_up();
+    create_queues();
+    traffic(1000);
+
+    // the done FIFO fills with entries that firmware does not read
+    env.fw.paused = 1'b1;
+    for (int i = 0; i < FILL; i++) begin
+      issue(OP_CREATE_CQ, 0, 0, 0, 0, ticket);
+      fillers.push_back(ticket);
+    end
+    env.wait_cycles(100);
+    issue(OP_RESET_ENGINE, 0, 0, 0, 0, ticket);
+    stale.push_back(ticket);
+    env.wait_cycles(20);
+    fifo_counts(commands, entries);
+    check(entries == FILL && commands == 1, $sformatf(
+          "done FIFO holds %0d entries and command FIFO %0d commands, %0d and 1 expected", entries,
+          commands, FILL));
+
+    // a controller reset held long enough at MSI-X to push commands inside it
+    env.msix.hold_ack = 1'b1;
+    env.pcie.disable_ctrl();
+    env.wait_cycles(10);
+    issue(OP_RESET_ENGINE, 0, 0, NUM_DE - 1, 0, ticket);
+    stale.push_back(ticket);
+    issue(OP_CREATE_CQ, 0, NUM_IOQ, 0, 0, ticket);
+    stale.push_back(ticket);
+    read_reg(sqs_fw::REG_STATUS, status);
+    check(int'(status[11:8]) == STATE_RESETTING, $sformatf(
+          "controller state %0d after the pushes, RESETTING expected", status[11:8]));
+    env.wait_cycles(200);
+    env.msix.hold_ack = 1'b0;
+    env.pcie.wait_rdy(1'b0, 50000);
+    env.wait_cycles(1);
+    ctrl_resets++;
+    foreach (queue_live[q]) begin
+      queue_live[q] = 1'b0;
+    end
+    settle();
+
+    // one command after the end, then firmware reads DONE again
+    env.wait_cycles(100);
+    issue(OP_RESET_ENGINE, 0, 0, 0, 0, late);
+    env.wait_cycles(100);
+    fifo_counts(commands, entries);
+    check(commands == stale.size() + 1, $sformatf(
+          "command FIFO holds %0d commands after the controller reset, %0d expected", commands,
+          stale.size() + 1));
+    env.fw.paused = 1'b0;
+    foreach (fillers[i]) begin
+      expect_done(fillers[i], RES_INVALID, 5000, "CREATE_CQ of QID 0 offered before the reset");
+    end
+    foreach (stale[i]) begin
+      await(stale[i], 5000, entry);
+      check(entry.result == RES_FLUSHED, $sformatf(
+            "command with ticket %0d pushed before the end of the controller reset ended with result %0d, expected FLUSHED",
+            stale[i], entry.result));
+    end
+    expect_done(late, RES_OK, 20000, "RESET_ENGINE pushed after the controller reset");
+
+    enable();
+    create_queues();
+    traffic(1000);
+    env.drain();
+    expect_abort_count(name);
+  endtask
+endclass
+
 function automatic sqs_test create_erst_test(string name);
   case (name)
     "erst_cc_en", "erst_nssr", "erst_flr", "erst_shutdown_abrupt", "erst_shutdown_normal",
         "erst_fatal": begin
       sqs_test_erst_meet test = new(name, name.substr(5, name.len() - 1));
+      return test;
+    end
+    "erst_pushed": begin
+      sqs_test_erst_pushed test = new(name);
       return test;
     end
     "erst_stuck_done_low": begin

@@ -210,9 +210,6 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
   signal pins sit 0.024 um from the macro's own M4 power rails. This is the
   best of six floorplans tried. The shorts make extraction refuse the layout,
   so its slacks are placement estimates.
-- The specification leaves open the result of a RESET_ENGINE pushed while a
-  controller reset sequence runs, and of one taken in the cycle a normal
-  shutdown starts; the tests accept any result there.
 - The reference model cannot see the table's output buffers. After two error
   reports of one engine meet while those outputs are busy, it accepts a
   controller-fatal event for the rest of the run.
