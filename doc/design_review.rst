@@ -191,3 +191,8 @@ the same form.
      - medium
      - Every command pushed before a controller reset ends is flushed when it leaves the command FIFO. The register block counts those commands at the head of the FIFO. A normal shutdown does not act on a single-engine reset, also one taken in the cycle the shutdown starts.
      - ``eru_erst_pushed``, ``eru_erst_cc_en``, ``eru_erst_nssr``, ``eru_erst_flr``, ``eru_erst_shutdown_normal``
+   * - 25
+     - The idle condition of a normal shutdown had to hold for 4 cycles in a row. The count hid no gap, because the insert and completion busy flags overlap the table's live count, but it delayed SHN_DONE and made the rule depend on a pipeline depth.
+     - low
+     - The count is removed. SHN_DONE follows the first cycle in which the condition holds, which cannot fall again once the fence is acknowledged and the table is empty.
+     - ``eru_shutdown_normal``, ``eru_shutdown_unwritten``, ``review2_shutdown_cqe``, ``review_shutdown_fetch``, ``eru_reset_matrix_shn_normal``

@@ -753,8 +753,10 @@ Shutdown
 A CC write with SHN = 01 (normal) in READY sets SHST to 01 and raises
 ``o_gfence``. Once ``i_gfence_ack`` is high, the block waits until the table
 is empty with no insert still being entered, every completion has been taken
-on ``o_cqe`` and every CQ's completion count is 0, all for 4 cycles in a row,
-then sets SHST to 10 (SHN_DONE). If that has not happened within
+on ``o_cqe`` and every CQ's completion count is 0, all in one cycle,
+then sets SHST to 10 (SHN_DONE). No count of cycles is added, because the
+condition cannot fall again once it holds: the fence acknowledge stops inserts,
+and a table with no live tag emits no completion. If that has not happened within
 ``SHN_TIMEOUT`` cycles of the fence acknowledge, the rest is handled as an
 abrupt shutdown.
 

@@ -60,10 +60,6 @@ module sqs_rst
   localparam int CC_EN_BIT = 0;
   localparam int CSTS_NSSRO_BIT = 4;
 
-  // The idle condition of a normal shutdown must hold this many cycles in a
-  // row. The condition alone is exact, so this is only the specified rule.
-  localparam int SHN_SETTLE = 4;
-  localparam int SETTLE_W = $clog2(SHN_SETTLE + 1);
   localparam int TIMER_HALF_W = TIMEOUT_W / 2;
 
   typedef enum logic [2:0] {
@@ -155,10 +151,7 @@ module sqs_rst
   logic                           shn_borrow_r;
   logic                           shn_borrow_nxt;
   logic                           shn_expired;
-  logic        [    SETTLE_W-1:0] shn_settle_r;
-  logic        [    SETTLE_W-1:0] shn_settle_nxt;
   logic                           shn_idle;
-  logic                           shn_settled;
 
   sqs_sync #(
       .STAGES     (FLR_STAGES),
@@ -198,7 +191,6 @@ module sqs_rst
   // Inserts still in the table's insert lane, completions between the table
   // and the completion port, and completions posted but not yet written.
   assign shn_idle = i_table_empty && (i_sq_ins_busy == '0) && !i_cpl_busy && !i_cq_any_busy;
-  assign shn_settled = shn_idle && shn_settle_r == SETTLE_W'(SHN_SETTLE - 1);
 
   // The timer runs as two halves with a registered borrow to keep the
   // decrement short. The high half is one too large while a borrow waits,
@@ -317,7 +309,7 @@ module sqs_rst
               end
 
               STEP_SHN_EMPTY: begin
-                if (shn_settled) begin
+                if (shn_idle) begin
                   state_nxt = CST_SHN_DONE;
                   step_nxt  = STEP_NONE;
                   shst_nxt  = SHST_COMPLETE;
@@ -359,7 +351,6 @@ module sqs_rst
     shn_left_high_nxt = shn_left_high_r;
     shn_left_low_nxt  = shn_left_low_r;
     shn_borrow_nxt    = 1'b0;
-    shn_settle_nxt    = '0;
     if (step_r == STEP_SHN_ACK) begin
       shn_left_high_nxt = i_shn_timeout[TIMEOUT_W-1:TIMER_HALF_W];
       shn_left_low_nxt  = i_shn_timeout[TIMER_HALF_W-1:0];
@@ -367,9 +358,6 @@ module sqs_rst
       shn_left_low_nxt  = shn_left_low_r - 1'b1;
       shn_borrow_nxt    = shn_left_low_r == '0;
       shn_left_high_nxt = shn_left_high_r - TIMER_HALF_W'(shn_borrow_r);
-      if (shn_idle) begin
-        shn_settle_nxt = shn_settle_r + 1'b1;
-      end
     end
   end
 
@@ -391,7 +379,6 @@ module sqs_rst
       shn_left_high_r <= '0;
       shn_left_low_r  <= '0;
       shn_borrow_r    <= 1'b0;
-      shn_settle_r    <= '0;
     end else begin
       state_r         <= state_nxt;
       step_r          <= step_nxt;
@@ -409,7 +396,6 @@ module sqs_rst
       shn_left_high_r <= shn_left_high_nxt;
       shn_left_low_r  <= shn_left_low_nxt;
       shn_borrow_r    <= shn_borrow_nxt;
-      shn_settle_r    <= shn_settle_nxt;
     end
   end
 
