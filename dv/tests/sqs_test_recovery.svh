@@ -199,13 +199,14 @@ class sqs_test_reset_engine_timeout extends sqs_test_event_base;
     check(probe.erst_open[e] == 0, $sformatf(
           "engine %0d reset with %0d bursts open", e, probe.erst_open[e]));
 
-    // a controller reset ends the command if it is still waiting
+    // the timed-out reset holds its phase until a controller reset flushes it
+    check(!env.fw.done_by_ticket.exists(ticket), $sformatf(
+          "RESET_ENGINE %0d ended before the controller reset that follows its timeout", d));
     recover();
     await(ticket, 2000, entry);
-    check(
-        entry.result == RES_FLUSHED || entry.result == RES_OK && probe.erst_rise[e] >= stalled + STALL,
-        $sformatf("RESET_ENGINE %0d after a quiesce timeout ended with result %0d", d, entry.result
-        ));
+    check(entry.result == RES_FLUSHED, $sformatf(
+          "RESET_ENGINE %0d after a quiesce timeout ended with result %0d, expected FLUSHED", d,
+          entry.result));
     write_reg(sqs_fw::REG_IRQ_STATUS, 32'hf);
     traffic(2000);
     env.drain();
