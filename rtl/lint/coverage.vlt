@@ -6,13 +6,13 @@
 // the two-bit sequence and single-reset states use all four codes, so the
 // default arms of their cases are never taken
 coverage_off -file "*/sqs_dmq.sv" -lines 326
-coverage_off -file "*/sqs_dmq.sv" -lines 376
+coverage_off -file "*/sqs_dmq.sv" -lines 373
 
 // the lane kind register is loaded only with the five named kinds
 coverage_off -file "*/sqs_tag_decide.sv" -lines 281-282
 
 // the head state register is loaded only with its named states
-coverage_off -file "*/sqs_tdn_head.sv" -lines 263
+coverage_off -file "*/sqs_tdn_head.sv" -lines 264
 
 // the three-bit slot state uses all eight codes
 coverage_off -file "*/sqs_tdn_slot.sv" -lines 136
