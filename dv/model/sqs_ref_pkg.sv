@@ -617,6 +617,7 @@ package sqs_ref_pkg;
     bit started;
     bit ended;
     bit any_result;
+    bit flush_only;
     int results[$];
     bit teardown;
     bit async;
@@ -798,6 +799,9 @@ package sqs_ref_pkg;
     int reset_engines[int];
     bit erst_busy[NUM_ENG];
     longint erst_settled[NUM_ENG];
+    longint one_wait_at[NUM_ENG];
+    bit one_stall_seen[NUM_ENG];
+    longint seq_loose_until;
     bit seq_erst[NUM_ENG];
     bit seq_done[NUM_ENG];
     sqs_ref_levels_t last;
@@ -921,7 +925,10 @@ package sqs_ref_pkg;
         erst_settled[e] = -1;
         seq_erst[e] = 0;
         seq_done[e] = 0;
+        one_wait_at[e] = -1;
+        one_stall_seen[e] = 0;
       end
+      seq_loose_until = -1;
       last_valid = 0;
       qctl_stall = 0;
       for (int e = 0; e < NUM_ENG; e++) begin
@@ -1031,7 +1038,11 @@ package sqs_ref_pkg;
       f.engine = int'(cmd_arg0[19:16]);
       f.cid = int'(cmd_arg1[15:0]);
       f.cycle = now;
+      // A command pushed before the sequence ends is flushed. The first cycles of an FLR
+      // sequence and the end of one that no status level marks are not seen exactly.
       if (seq_on) f.any_result = 1;
+      if (seq_on && now - seq_cycle > seq_slack) f.flush_only = 1;
+      if (!seq_on && now <= seq_loose_until) f.any_result = 1;
       fw_q.push_back(f);
       if (op == OP_RESET_ENGINE) reset_engines[ticket] = f.engine;
       if ((op == OP_DELETE_SQ) && f.sqid != 0 && f.sqid <= NUM_IOQ)
@@ -1231,6 +1242,9 @@ package sqs_ref_pkg;
 
     function void finish_fw(sqs_ref_fw f, int result, int qid);
       f.ended = 1;
+      if (f.flush_only && result != RES_FLUSHED)
+        error($sformatf("%s was pushed during a controller reset but ended with result %0d",
+                        f.name(), result));
       if (f.op == OP_RESET_ENGINE && f.must_flush && result != RES_FLUSHED)
         error($sformatf("%s ended with result %0d, but a %s took over from it in cycle %0d", f.name(),
                         result, f.abandoned_at == seq_cycle ? "controller reset" :
@@ -2201,7 +2215,24 @@ package sqs_ref_pkg;
       note($sformatf("controller reset: %s", why));
     endfunction
 
-    function void end_seq();
+    function void end_seq(bit exact);
+      sqs_ref_fw cmds[$];
+      // The sequence ended at the edge before this cycle when a status level fell or rose
+      // with it, so a command pushed in this cycle runs. Otherwise the end is known only
+      // to within the table clear.
+      foreach (fw_q[i]) cmds.push_back(fw_q[i]);
+      foreach (fw_run[i]) cmds.push_back(fw_run[i]);
+      foreach (fw_wait[i]) cmds.push_back(fw_wait[i]);
+      foreach (cmds[i]) begin
+        if (!cmds[i].flush_only) continue;
+        if (exact && cmds[i].cycle == now) begin
+          cmds[i].flush_only = 0;
+          cmds[i].any_result = 0;
+        end else if (!exact && cmds[i].cycle >= now - 16) begin
+          cmds[i].flush_only = 0;
+        end
+      end
+      if (!exact) seq_loose_until = now + 16;
       for (int t = 0; t < NUM_TAGS; t++) begin
         cur[t] = null;
         alloc_count[t] = 0;
@@ -2359,6 +2390,7 @@ package sqs_ref_pkg;
         end
         if (lv.erst_req[e] && !p.erst_req[e]) check_erst(e, lv, p);
         if (lv.erst_done[e] && !p.erst_done[e] && seq_on && seq_erst[e]) seq_done[e] = 1;
+        track_one_wait(e, lv, p);
         track_engine_reset(e, lv);
       end
       if (seq_on) track_stages(lv);
@@ -2374,12 +2406,12 @@ package sqs_ref_pkg;
         if (!lv.rdy && !lv.cfs && lv.shst == 0 && (!seq_nssr || lv.nssro) && (!seq_flr || lv.flr_ack))
         begin
           seq_end_pending = 0;
-          end_seq();
+          end_seq(p.rdy || p.cfs || p.shst != 0 || seq_nssr && !p.nssro || seq_flr && !p.flr_ack);
         end else if (now > seq_end_cycle + 16) begin
           error($sformatf("reset sequence: CSTS not cleared (RDY %0b CFS %0b SHST %0d NSSRO %0b FLR ack %0b) 16 cycles after the MSI-X reset",
                           lv.rdy, lv.cfs, lv.shst, lv.nssro, lv.flr_ack));
           seq_end_pending = 0;
-          end_seq();
+          end_seq(0);
         end
       end else if (!lv.rdy && p.rdy && !seq_on) begin
         error("CSTS.RDY fell outside a controller reset");
@@ -2439,6 +2471,35 @@ package sqs_ref_pkg;
       erst_busy[e] = busy;
     endfunction
 
+    // Waits of a single-engine reset, each bounded by QSC_TIMEOUT: the drain from the quiesce
+    // request, the reset from the reset request and the release from the fall of both
+    // requests. A wait that runs out raises a controller-fatal QSC_TIMEOUT, which then holds
+    // the reset until a controller reset flushes it.
+    function void track_one_wait(int e, sqs_ref_levels_t lv, sqs_ref_levels_t p);
+      if (e < ENG_RD0 || e >= ENG_CQP) return;
+      if (seq_on || shn_silent || fatal_seen || !engine_reset_asked(e)) begin
+        one_wait_at[e] = -1;
+        return;
+      end
+      if (lv.qsc_req[e] && !p.qsc_req[e] || lv.erst_req[e] != p.erst_req[e]) begin
+        one_wait_at[e] = now;
+      end else if (!lv.qsc_req[e] && !lv.erst_req[e] && !lv.qsc_ack[e] && !lv.erst_done[e]) begin
+        one_wait_at[e] = -1;
+      end
+      if (one_wait_at[e] >= 0 && !one_stall_seen[e] && now - one_wait_at[e] > longint'(qsc_timeout) + 16)
+      begin
+        one_stall_seen[e] = 1;
+        error($sformatf("single-engine reset of engine %0d waited %0d cycles with no QSC_TIMEOUT (QSC_TIMEOUT %0d)",
+                        e, now - one_wait_at[e], qsc_timeout));
+      end
+    endfunction
+
+    function bit one_overdue();
+      for (int e = 0; e < NUM_ENG; e++)
+      if (one_wait_at[e] >= 0 && now - one_wait_at[e] + 4 >= longint'(qsc_timeout)) return 1;
+      return 0;
+    endfunction
+
     function bit engine_reset_asked(int e);
       foreach (reset_engines[t]) if (reset_engines[t] + 1 == e) return 1;
       return 0;
@@ -2448,7 +2509,7 @@ package sqs_ref_pkg;
       for (int e = 0; e < NUM_ENG; e++)
       if (lv.qsc_req[e] && qsc_rise[e] >= 0 && now - qsc_rise[e] + 4 >= longint'(qsc_timeout))
         return 1;
-      return 0;
+      return one_overdue();
     endfunction
 
     // waits of the reset sequence: a drain wait from the stage becoming eligible, a
