@@ -68,9 +68,12 @@ high. Valid never waits for ready, and once raised, valid and the payload hold
 until the transfer, with two exceptions: the completion and release outputs are
 flushed at the start of silent mode (see `Silent mode`_), the forwarded
 descriptor, done report and cancel outputs at a table clear, and the
-queue-control output at the start of a controller reset. Their valid may fall
-without a transfer there. Ready may depend on valid. Pulse outputs without
-ready (the insert response) are valid for one cycle and cannot be refused.
+queue-control output at the start of a controller reset, and the
+function-event output (``o_fevt``) at the queue clear and the table clear of a
+controller reset. Their valid may fall without a transfer there. Ready may depend on valid. Pulse outputs without
+ready (the insert response, the event stream) are valid for one cycle and
+cannot be refused, and pulse inputs without ready (the completion drop) are
+always taken.
 
 Top-level ports
 ---------------
@@ -332,6 +335,56 @@ only after the engine has lowered the matching acknowledge.
 The block assumes that the R beats of different bursts are not interleaved on
 one engine's port.
 
+Queue manager ports
+~~~~~~~~~~~~~~~~~~~
+
+These ports connect the SR-IOV queue manager ``sqs_vqm``. With
+``i_hcmd_valid`` and ``i_cqe_drop_valid`` held at 0 and ``i_contain_mask`` at
+0, the block behaves exactly as without them, and the outputs below only
+report. Their rules are under `Queue manager port rules`_.
+
+=================== ===== ========== =========================================
+port                dir   bits       meaning
+=================== ===== ========== =========================================
+i_hcmd_valid        in    1          hardware queue command
+o_hcmd_ready        out   1          command taken
+i_hcmd_op           in    4          op code, as in ``CMD``
+i_hcmd_ticket       in    HTICKET_W  ticket, returned on ``o_hdone``
+i_hcmd_sqid         in    QID_W      SQ (CREATE_SQ, DELETE_SQ)
+i_hcmd_cqid         in    QID_W      CQ (CREATE_CQ, DELETE_CQ, and the CQ to
+                                     bind for CREATE_SQ)
+o_hdone_valid       out   1          done entry of a hardware command
+i_hdone_ready       in    1
+o_hdone_ticket      out   HTICKET_W  ticket of the command
+o_hdone_op          out   4          op of the command
+o_hdone_result      out   3          result, codes as in ``DONE``
+o_hdone_qid         out   QID_W      QID, as in ``DONE``
+o_ctrl_state        out   4          controller state (``STATUS[11:8]``)
+o_q_clear           out   1          pulse: queue clear of a controller reset
+o_cq_busy           out   NUM_IOQ+1  per CQ: a completion taken on ``o_cqe``
+                                     is not yet written or dropped
+i_cqe_drop_valid    in    1          pulse: one completion dropped after
+                                     ``o_cqe``
+i_cqe_drop_cqid     in    QID_W      its CQ
+i_contain_mask      in    NUM_IOQ+1  per PQ (QID): contain its CQ events
+o_fevt_valid        out   1          function event
+i_fevt_ready        in    1
+o_fevt_qid          out   QID_W      PQ (QID) of the function event
+o_evs_valid         out   1          pulse: event stream, one per log entry
+o_evs_class         out   4          event class
+o_evs_sev           out   2          severity taken (after promotion)
+o_evs_func          out   1          function event (contained)
+o_evs_src           out   5          source, as in the log entry
+o_evs_qid_valid     out   1          the event names a queue
+o_evs_qid           out   QID_W      that queue (SQ, or CQ for CQ post and
+                                     MSI-X events), 0 when none
+o_evs_tag_valid     out   1          the event names a tag
+o_evs_tag           out   TAG_W      that tag, 0 when none
+=================== ===== ========== =========================================
+
+``HTICKET_W = 4`` (``sqs_pkg``). A PQ (physical queue pair) of the queue
+manager is a QID of this block.
+
 Commands in flight
 ------------------
 
@@ -514,7 +567,9 @@ Firmware commands
 
 Firmware pushes commands through ``CMD`` and reads their results from
 ``DONE``. Each command carries an 8-bit ticket and ends with exactly one done
-entry (ticket, op, result, QID). Commands start in FIFO order. A command leaves
+entry (ticket, op, result, QID). Commands start in FIFO order. Commands of
+the hardware command port (see `Hardware command port`_) are merged with the
+FIFO head and run by the same rules; their done entries go to ``o_hdone``. A command leaves
 the command FIFO only when the done FIFO has room for its entry. Creates and
 CQ deletes end within a few cycles. DELETE_SQ, ABORT and queue faults take one
 of four teardown slots and run at the same time as later commands. While all
@@ -921,6 +976,136 @@ index kind         counted
 5     FENCE_ACK    fence acknowledges with no fence outstanding
 ===== ============ =============================================================
 
+Queue manager port rules
+------------------------
+
+Hardware command port
+~~~~~~~~~~~~~~~~~~~~~
+
+``i_hcmd`` carries queue commands of ``sqs_vqm`` with a 4-bit ticket. It is a
+valid/ready stream: once ``i_hcmd_valid`` is raised, it and the payload hold
+until ``o_hcmd_ready`` takes the command. The ops are those of ``CMD``:
+CREATE_SQ (1, with the CQ to bind in ``i_hcmd_cqid``), CREATE_CQ (2),
+DELETE_SQ (3) and DELETE_CQ (4). Any other op is taken and ends INVALID.
+
+A hardware command is merged with the firmware command FIFO ahead of the
+teardown sequencer and then runs exactly as the same command pushed through
+``CMD``, with the same checks, results, slots and timing: the command table
+under `Firmware commands`_ holds for it, QID 0 and QIDs above NUM_IOQ give
+INVALID, a DELETE_SQ of an active SQ takes one of the four teardown slots and
+waits at the port, without being taken, while all four are busy, and every
+command taken or pending when a controller reset starts ends FLUSHED. A
+hardware command taken while a controller reset sequence runs ends FLUSHED
+at once, as a firmware command does.
+
+Merge: at most one command, from one source, is taken per cycle. When both
+the firmware FIFO head and ``i_hcmd`` could be taken in a cycle, the source
+that was not taken last is taken (round robin); after ``i_rst_n`` the firmware
+FIFO goes first. A source that cannot be taken (a DELETE_SQ of an active SQ
+with every slot busy, no room for its done entry) does not hold up the other.
+A queue fault's turn holds up both, as it holds up the FIFO. Commands start in
+the order they are taken, whatever their source, and each sees the queue state
+left by the one before it.
+
+Every hardware command ends with exactly one entry on ``o_hdone`` (ticket, op,
+result, QID as for ``DONE``) and never with an entry in the firmware done FIFO;
+it sets no ``IRQ_STATUS`` bit. Firmware commands and queue faults never end on
+``o_hdone``. ``o_hdone`` is a valid/ready stream whose entries leave in the
+order the commands end. The block holds at most 8 hardware commands that have
+not ended on ``o_hdone`` (taken and not yet answered, or answered and waiting
+for ``i_hdone_ready``); ``o_hcmd_ready`` stays low while it holds 8, so a done
+entry always has room and a slow ``i_hdone_ready`` never holds up a firmware
+command, a slot or a controller reset. ``o_hcmd_ready`` and ``o_hdone_valid``
+are low while ``i_rst_n`` is low and in the cycle after.
+
+Controller view
+~~~~~~~~~~~~~~~
+
+``o_ctrl_state`` is the controller state of `States`_, the value of
+``STATUS[11:8]`` in the same cycle. ``o_q_clear`` is high for one cycle at
+step 1 of every controller reset sequence (CC.EN falling, NSSR, FLR), in the
+cycle after the sequence starts; from the next cycle every queue is idle with
+its epoch advanced. It does not pulse for ``i_rst_n``.
+
+``o_cq_busy[q]`` is high from the cycle a completion for CQ q is taken on
+``o_cqe`` until the CQ's count of unwritten completions is 0 again. The count
+rises by one for every completion taken on ``o_cqe`` for q, and falls by one
+for every B response on the CQ post tap with ID q and for every completion
+drop reported for q; it never falls below 0 and a controller reset sets it to
+0 at ``o_q_clear``. The bit falls at the latest in the second cycle after the
+B response or drop that brings the count to 0. This is the count that DELETE_CQ
+and a normal shutdown wait on.
+
+Completion drops
+~~~~~~~~~~~~~~~~
+
+``sqs_vqm`` sits between ``o_cqe`` and the CQ post engine and may drop a
+completion that it has taken from ``o_cqe`` instead of passing it on. It then
+raises ``i_cqe_drop_valid`` for one cycle with the completion's CQID (the
+``o_cqe_cqid`` it was taken with). The port has no ready and every drop is
+counted. A drop stands for a completion that the CQ post engine will never
+write, so it gets no B response either. Rule: a drop for CQ q may be reported
+only for a completion of q taken on ``o_cqe`` in an earlier cycle, so that for
+every CQ the B responses plus the drops never exceed the completions taken
+(asserted). A drop for a CQ whose count is already 0, because a controller
+reset cleared it after the completion was taken, changes nothing. A drop with a
+CQID above NUM_IOQ is ignored (and breaks the rule). The drop has no other
+effect: the completion has already ended its command.
+
+Containment
+~~~~~~~~~~~
+
+``i_contain_mask`` holds one bit per PQ (QID). ``sqs_vqm`` sets the bits of the
+PQs that belong to VFs. Bit 0 is ignored: the admin queue pair of the PF is
+never contained.
+
+An SLVERR or DECERR event on the CQ post tap (AXI ID: the CQID) or on the
+MSI-X tap (AXI ID: the QID of the CQ it signals) is contained when all of
+these hold:
+
+* its AXI ID is a QID from 1 to NUM_IOQ whose bit in ``i_contain_mask`` was
+  set in the cycle of the tap handshake that raised the event (the B
+  response, or the RLAST beat of an R burst);
+* ``SEVERITY`` gives its class command (1) or queue (2), so that it would
+  become controller-fatal only because it names a CQ and no SQ.
+
+A contained event takes severity queue (2) and is a function event: it is not
+controller-fatal, sets no ``IRQ_STATUS.FATAL``, starts no teardown and aborts
+no command. It is logged as every event, with severity 2, its engine as source,
+ID kind 1 and the QID; it counts in ``EVENT_CNT``. Its QID becomes pending on
+the function-event port. An event of a class whose severity is log only (0)
+or controller-fatal (3), an event whose QID is not masked, and every other
+event are handled as released; in particular MSI-X tap events that are not
+contained log ID kind 0 and ID 0 as before.
+
+``o_fevt`` offers each pending QID once, lowest QID first, as a valid/ready
+stream; the QID's pending bit clears when it is taken. A function event for a
+QID that is already pending, or offered on ``o_fevt``, or taken in that same
+cycle, merges with it. Function events are never lost: they do not depend on
+room in the log. The pending bits and the offer are cleared at the queue clear
+(``o_q_clear``) and at the table clear of every controller reset, also of a
+function event raised in that cycle, and ``o_fevt_valid`` may fall there
+without a transfer. ``sqs_vqm`` then sets the VF's CSTS.CFS and runs its
+teardown.
+
+Event stream
+~~~~~~~~~~~~
+
+For every entry written to the log, ``o_evs_valid`` is high for one cycle, the
+cycle the entry is written (``LOG_WPTR`` counts it from the next cycle), with
+the entry's class, severity after promotion (2 for a contained event), and
+source, and ``o_evs_func`` set for a contained event. The stream has no ready
+and sees exactly what the log sees: an event lost from its log queue
+(``LOST_CNT``) is not on the stream either, so a function event is delivered
+reliably by ``o_fevt``, not by the stream.
+
+``o_evs_qid_valid`` is set when the entry has ID kind 1 and an ID from 0 to
+NUM_IOQ; ``o_evs_qid`` is then that QID: the SQ for fetch taps, Q_WDG and
+PROTO_INSERT, the CQ for CQ post taps and contained MSI-X events.
+``o_evs_tag_valid`` is set for DONE_ERR, PROTO_DONE and PROTO_BIND and for tap
+events on a data engine; ``o_evs_tag`` is then the tag (the AXI ID of a data
+engine tap). Otherwise the field is 0 and its valid is low.
+
 Where requests meet
 -------------------
 
@@ -962,6 +1147,39 @@ a cancel for a tag that has been freed     the engine ignores it (generation)
 and reused
 AXI error on a burst of a tag that is      the tag is aborted only through its
 RETIRING and freed before the event acts   done report, never from the tap
+hardware and firmware command in one       round robin: the source not taken
+cycle, also on one queue                   last is taken first (firmware
+                                           first after ``i_rst_n``), the
+                                           other in a later
+                                           cycle; the second sees the first's
+                                           result (e.g. two creates of one SQ:
+                                           OK, then REFUSED)
+hardware and firmware DELETE_SQ of one SQ  in the order taken; the second is
+                                           REFUSED while the first's teardown
+                                           runs, OK at once after it
+hardware command during a controller       taken, ends FLUSHED on ``o_hdone``
+reset sequence
+hardware command and a queue fault's turn  the queue fault first, as for the
+                                           FIFO
+completion drop and CQ post B response for both count, the count falls by two
+one CQ in one cycle                        (not below 0)
+completion drop and ``o_cqe`` transfer for both count
+one CQ in one cycle
+completion drop after a controller reset   ignored, the count stays 0
+cleared its CQ's count
+contained event and a controller-fatal     the fatal event acts as usual, the
+event in one cycle                         function event is pending too and
+                                           is cleared by the reset's queue
+                                           clear
+contained event on a CQ post or MSI-X tap  not contained: controller-fatal
+whose class has severity 3
+mask bit changing in the cycle of the tap  the bit of the handshake cycle
+handshake                                  counts
+function event for a PQ already pending or merged, delivered once
+on ``o_fevt``, also in the cycle it is
+taken
+function event in the cycle of a queue     cleared, not delivered
+clear or table clear
 ========================================== ===================================
 
 Target conditions

@@ -47,6 +47,7 @@ package sqs_pkg;
   parameter int AXI_ID_W = (TAG_W > QID_W) ? TAG_W : QID_W;
   parameter int STRB_W = 32;
   parameter int TICKET_W = 8;
+  parameter int HTICKET_W = 4;
   parameter int QID_ARG_W = 8;
   parameter int TS_W = 32;
   parameter int TIMEOUT_W = 32;
