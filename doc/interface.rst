@@ -1247,5 +1247,18 @@ sqs_evt to sqs_tdn           ``qfault_pend`` per QID, ``qfault_take`` pulse,
                              after which the bit of that QID is low in the
                              next cycle
 sqs_csr to sqs_tdn           command stream and done stream, ``fwdone_free``
+top to sqs_tdn               hardware command port and ``o_hdone``; inside,
+                             ``sqs_tdn_merge`` picks the firmware FIFO head or
+                             the port for the head, one per cycle, and holds
+                             the 8-entry hardware done FIFO and its credit;
+                             the slots and the head route each done entry by
+                             the source of their command
+top to sqs_qctx              completion drop (``i_cqe_drop_*``), registered
+                             like a CQ post B response before the counts
+sqs_evt to top               ``o_fevt`` and ``o_evs``; inside, ``sqs_evt_fn``
+                             takes the mask bit of each CQ post and MSI-X
+                             tap handshake, keeps the pending function events
+                             per QID and decodes the log writer's entry into
+                             the event stream
 sqs_csr to others            cause-to-status table, severities, timeouts
 ============================ ================================================

@@ -72,6 +72,18 @@ module fv_sqs_tdn
       .i_cmd_cqid          (i_cmd_cqid),
       .i_cmd_cid           (CID_W'(i_cmd_cid)),
       .i_cmd_eng           (i_cmd_eng),
+      .i_hcmd_valid        (1'b0),
+      .o_hcmd_ready        (),
+      .i_hcmd_op           (OP_NOP),
+      .i_hcmd_ticket       ('0),
+      .i_hcmd_sqid         ('0),
+      .i_hcmd_cqid         ('0),
+      .o_hdone_valid       (),
+      .i_hdone_ready       (1'b1),
+      .o_hdone_ticket      (),
+      .o_hdone_op          (),
+      .o_hdone_result      (),
+      .o_hdone_qid         (),
       .o_fwdone_valid      (fwdone_valid),
       .i_fwdone_ready      (fwdone_ready_r),
       .o_fwdone_ticket     (fwdone_ticket),
@@ -268,5 +280,10 @@ module fv_sqs_tdn
   `SQS_FV_CHECK(1, l_head_qid, head_qid_ok)
   `SQS_FV_CHECK(1, l_slice, slice_ok)
   `SQS_FV_CHECK(1, l_credit, credit_ok)
+
+  // the hardware command port is tied off, so no command is routed to it
+  logic no_hw;
+  assign no_hw = !u_tdn.u_head.hw_r && u_tdn.slot_hw_r == '0 && u_tdn.u_merge.hout_r == '0;
+  `SQS_FV_CHECK(1, l_no_hw, no_hw)
 
 endmodule

@@ -156,7 +156,47 @@ module sqs_eru
     input logic [NUM_ENG-1:0][         1:0] i_tap_bresp,
 
     // parity flags
-    input logic [NUM_PAR-1:0] i_par_err
+    input logic [NUM_PAR-1:0] i_par_err,
+
+    // queue manager: hardware queue commands and their done entries
+    input  logic                     i_hcmd_valid,
+    output logic                     o_hcmd_ready,
+    input  fw_op_e                   i_hcmd_op,
+    input  logic     [HTICKET_W-1:0] i_hcmd_ticket,
+    input  logic     [    QID_W-1:0] i_hcmd_sqid,
+    input  logic     [    QID_W-1:0] i_hcmd_cqid,
+    output logic                     o_hdone_valid,
+    input  logic                     i_hdone_ready,
+    output logic     [HTICKET_W-1:0] o_hdone_ticket,
+    output fw_op_e                   o_hdone_op,
+    output fw_result_e               o_hdone_result,
+    output logic     [    QID_W-1:0] o_hdone_qid,
+
+    // queue manager: controller view
+    output ctrl_state_e             o_ctrl_state,
+    output logic                    o_q_clear,
+    output logic        [NUM_Q-1:0] o_cq_busy,
+
+    // queue manager: completions dropped after o_cqe
+    input logic             i_cqe_drop_valid,
+    input logic [QID_W-1:0] i_cqe_drop_cqid,
+
+    // queue manager: containment and function events
+    input  logic [NUM_Q-1:0] i_contain_mask,
+    output logic             o_fevt_valid,
+    input  logic             i_fevt_ready,
+    output logic [QID_W-1:0] o_fevt_qid,
+
+    // queue manager: event stream, one entry per log entry
+    output logic                   o_evs_valid,
+    output ev_class_e              o_evs_class,
+    output severity_e              o_evs_sev,
+    output logic                   o_evs_func,
+    output logic       [      4:0] o_evs_src,
+    output logic                   o_evs_qid_valid,
+    output logic       [QID_W-1:0] o_evs_qid,
+    output logic                   o_evs_tag_valid,
+    output logic       [TAG_W-1:0] o_evs_tag
 );
 
   // queue context view
@@ -436,6 +476,8 @@ module sqs_eru
       .i_cqp_bvalid        (i_tap_bvalid[ENG_CQP]),
       .i_cqp_bready        (i_tap_bready[ENG_CQP]),
       .i_cqp_bid           (i_tap_bid[ENG_CQP][QID_W-1:0]),
+      .i_cqe_drop_valid    (i_cqe_drop_valid),
+      .i_cqe_drop_cqid     (i_cqe_drop_cqid),
       .o_cq_busy           (cq_busy),
       .o_cq_any_busy       (cq_any_busy)
   );
@@ -492,6 +534,18 @@ module sqs_eru
       .i_cmd_cqid          (cmd_cqid),
       .i_cmd_cid           (cmd_cid),
       .i_cmd_eng           (cmd_eng),
+      .i_hcmd_valid        (i_hcmd_valid),
+      .o_hcmd_ready        (o_hcmd_ready),
+      .i_hcmd_op           (i_hcmd_op),
+      .i_hcmd_ticket       (i_hcmd_ticket),
+      .i_hcmd_sqid         (i_hcmd_sqid),
+      .i_hcmd_cqid         (i_hcmd_cqid),
+      .o_hdone_valid       (o_hdone_valid),
+      .i_hdone_ready       (i_hdone_ready),
+      .o_hdone_ticket      (o_hdone_ticket),
+      .o_hdone_op          (o_hdone_op),
+      .o_hdone_result      (o_hdone_result),
+      .o_hdone_qid         (o_hdone_qid),
       .o_fwdone_valid      (fwdone_valid),
       .i_fwdone_ready      (fwdone_ready),
       .o_fwdone_ticket     (fwdone_ticket),
@@ -636,6 +690,19 @@ module sqs_eru
       .o_qfault_pend          (qfault_pend),
       .i_qfault_take          (qfault_take),
       .i_qfault_qid           (qfault_qid),
+      .i_contain_mask         (i_contain_mask),
+      .o_fevt_valid           (o_fevt_valid),
+      .i_fevt_ready           (i_fevt_ready),
+      .o_fevt_qid             (o_fevt_qid),
+      .o_evs_valid            (o_evs_valid),
+      .o_evs_class            (o_evs_class),
+      .o_evs_sev              (o_evs_sev),
+      .o_evs_func             (o_evs_func),
+      .o_evs_src              (o_evs_src),
+      .o_evs_qid_valid        (o_evs_qid_valid),
+      .o_evs_qid              (o_evs_qid),
+      .o_evs_tag_valid        (o_evs_tag_valid),
+      .o_evs_tag              (o_evs_tag),
       .i_log_raddr            (log_raddr),
       .o_log_rdata            (log_rdata),
       .o_log_wptr             (log_wptr),
@@ -698,5 +765,10 @@ module sqs_eru
       .i_csts_nssro     (o_csts_nssro),
       .i_ctrl_state     (ctrl_state)
   );
+
+  // controller view for the queue manager
+  assign o_ctrl_state = ctrl_state;
+  assign o_q_clear    = q_clear;
+  assign o_cq_busy    = cq_busy;
 
 endmodule

@@ -67,6 +67,23 @@ module sqs_evt
     input  logic             i_qfault_take,
     input  logic [QID_W-1:0] i_qfault_qid,
 
+    // containment and function events
+    input  logic [NUM_Q-1:0] i_contain_mask,
+    output logic             o_fevt_valid,
+    input  logic             i_fevt_ready,
+    output logic [QID_W-1:0] o_fevt_qid,
+
+    // event stream
+    output logic                 o_evs_valid,
+    output ev_class_e            o_evs_class,
+    output severity_e            o_evs_sev,
+    output logic                 o_evs_func,
+    output logic [          4:0] o_evs_src,
+    output logic                 o_evs_qid_valid,
+    output logic [    QID_W-1:0] o_evs_qid,
+    output logic                 o_evs_tag_valid,
+    output logic [    TAG_W-1:0] o_evs_tag,
+
     // log
     input  logic [LOG_PTR_W-1:0] i_log_raddr,
     output logic [         63:0] o_log_rdata,
@@ -107,6 +124,13 @@ module sqs_evt
   localparam int QFAULT_INSERT = 3;
   localparam int NUM_QFAULT = 4;
 
+  // tap channels that can be contained: R and B of the CQ post and MSI-X engines
+  localparam int FN_CQP_R = 0;
+  localparam int FN_CQP_B = 1;
+  localparam int FN_MSIX_R = 2;
+  localparam int FN_MSIX_B = 3;
+  localparam int NUM_FN = 4;
+
   // abort inputs: one per data engine, then the two protocol events
   localparam int ABORT_DONE_BUSY = NUM_DE;
   localparam int ABORT_BIND = NUM_DE + 1;
@@ -144,6 +168,11 @@ module sqs_evt
     return level;
   endfunction
 
+  // containment applies to classes whose severity is command or queue
+  function automatic logic containable(input severity_e base);
+    return base == SEV_COMMAND || base == SEV_QUEUE;
+  endfunction
+
   function automatic logic io_queue(input int unsigned qid);
     return qid != 0 && qid <= NUM_IOQ;
   endfunction
@@ -166,6 +195,16 @@ module sqs_evt
   logic [        NUM_ENG-1:0]               tap_b_raised_r;
   logic [        NUM_ENG-1:0]               tap_b_decerr_r;
   logic [        NUM_ENG-1:0][AXI_ID_W-1:0] tap_b_id_r;
+
+  // containment
+  logic [         NUM_FN-1:0]               fn_tap_take;
+  logic [         NUM_FN-1:0][AXI_ID_W-1:0] fn_tap_id;
+  logic [         NUM_FN-1:0]               fn_contain;
+  logic [         NUM_FN-1:0]               fn_func;
+  logic [         NUM_FN-1:0]               fevt_valid;
+  logic [         NUM_FN-1:0][   QID_W-1:0] fevt_qid;
+  logic                                     log_write_valid;
+  logic [       RECORD_W-1:0]               log_write_record;
 
   // other sources
   logic [        NUM_PAR-1:0]               parity_last_r;
@@ -395,12 +434,25 @@ module sqs_evt
         if (eng == ENG_FETCH) begin
           evt[channel].id_kind  = ID_QID;
           evt[channel].severity = promote(base, 1'b0, io_queue(32'(evt[channel].id)));
-        end else if (eng == ENG_CQP) begin
-          evt[channel].id_kind  = ID_QID;
-          evt[channel].severity = promote(base, 1'b0, 1'b0);
-        end else if (eng == ENG_MSIX) begin
-          evt[channel].id       = '0;
-          evt[channel].severity = promote(base, 1'b0, 1'b0);
+        end else if (eng == ENG_CQP || eng == ENG_MSIX) begin
+          // An event on a contained queue's CQ that only its missing SQ would
+          // make controller-fatal stops at severity queue, as a function event.
+          logic [1:0] fn;
+          if (eng == ENG_MSIX) begin
+            fn = (dir == 0) ? 2'(FN_MSIX_R) : 2'(FN_MSIX_B);
+          end else begin
+            fn = (dir == 0) ? 2'(FN_CQP_R) : 2'(FN_CQP_B);
+          end
+          if (fn_func[fn]) begin
+            evt[channel].id_kind  = ID_QID;
+            evt[channel].severity = SEV_QUEUE;
+          end else if (eng == ENG_CQP) begin
+            evt[channel].id_kind  = ID_QID;
+            evt[channel].severity = promote(base, 1'b0, 1'b0);
+          end else begin
+            evt[channel].id       = '0;
+            evt[channel].severity = promote(base, 1'b0, 1'b0);
+          end
         end else begin
           // the abort of a data command comes from its done report, which
           // carries the generation, so the tap event of a command only logs.
@@ -575,6 +627,54 @@ module sqs_evt
       .o_abt_gen  (o_abt_gen)
   );
 
+  // containment and function events: the R and B channels of the CQ post and
+  // MSI-X taps, contained by the mask bit taken at their handshake
+  always_comb begin
+    for (int fn = 0; fn < NUM_FN; fn++) begin
+      int eng;
+      logic is_b;
+      ev_class_e ev_class;
+      eng = (fn == FN_MSIX_R || fn == FN_MSIX_B) ? ENG_MSIX : ENG_CQP;
+      is_b = fn == FN_CQP_B || fn == FN_MSIX_B;
+      fn_tap_take[fn] = is_b ? b_beat[eng] : r_end[eng];
+      fn_tap_id[fn] = is_b ? i_tap_bid[eng] : i_tap_rid[eng];
+      ev_class = (is_b ? tap_b_decerr_r[eng] : tap_r_decerr_r[eng]) ? EV_DECERR : EV_SLVERR;
+      fn_func[fn] = fn_contain[fn] && containable(i_severity[ev_class]);
+      fevt_valid[fn] = (is_b ? tap_b_raised_r[eng] : tap_r_raised_r[eng]) && fn_func[fn];
+      fevt_qid[fn] = is_b ? tap_b_id_r[eng][QID_W-1:0] : tap_r_id_r[eng][QID_W-1:0];
+    end
+  end
+
+  sqs_evt_fn #(
+      .NUM_IN  (NUM_FN),
+      .ID_W    (ID_W),
+      .SOURCE_W(SOURCE_W)
+  ) u_fn (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (i_ctrl_clear),
+      .i_contain_mask (i_contain_mask),
+      .i_tap_take     (fn_tap_take),
+      .i_tap_id       (fn_tap_id),
+      .o_tap_contain  (fn_contain),
+      .i_fevt_valid   (fevt_valid),
+      .i_fevt_qid     (fevt_qid),
+      .o_fevt_valid   (o_fevt_valid),
+      .i_fevt_ready   (i_fevt_ready),
+      .o_fevt_qid     (o_fevt_qid),
+      .i_log_valid    (log_write_valid),
+      .i_log_record   (log_write_record),
+      .o_evs_valid    (o_evs_valid),
+      .o_evs_class    (o_evs_class),
+      .o_evs_sev      (o_evs_sev),
+      .o_evs_func     (o_evs_func),
+      .o_evs_src      (o_evs_src),
+      .o_evs_qid_valid(o_evs_qid_valid),
+      .o_evs_qid      (o_evs_qid),
+      .o_evs_tag_valid(o_evs_tag_valid),
+      .o_evs_tag      (o_evs_tag)
+  );
+
   // log
   sqs_evt_log #(
       .NUM_IN  (NUM_CHANNEL),
@@ -588,8 +688,11 @@ module sqs_evt
       .o_rdata     (o_log_rdata),
       .o_wptr      (o_log_wptr),
       .o_lost_count(o_log_lost_count),
-      .o_logged    (o_evt_logged)
+      .o_logged    (o_evt_logged),
+      .o_wr_record (log_write_record)
   );
+
+  assign log_write_valid = o_evt_logged;
 
   // events raised
   always_comb begin

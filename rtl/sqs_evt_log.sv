@@ -16,7 +16,10 @@ module sqs_evt_log
     output logic [         63:0] o_rdata,
     output logic [  LOG_PTR_W:0] o_wptr,
     output logic [    CNT_W-1:0] o_lost_count,
-    output logic                 o_logged
+    output logic                 o_logged,
+
+    // the fields of the entry written while o_logged is high
+    output logic [ RECORD_W-1:0] o_wr_record
 );
 
   localparam int QUEUE_DEPTH = 2;
@@ -183,6 +186,7 @@ module sqs_evt_log
   assign o_wptr       = wptr_r;
   assign o_lost_count = lost_count_r;
   assign o_logged     = write_valid_r;
+  assign o_wr_record  = write_data_r[QUEUE_W-1:STAMP_W];
 
 `ifndef SYNTHESIS
   a_one_grant :

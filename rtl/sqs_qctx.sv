@@ -50,6 +50,8 @@ module sqs_qctx
     input  logic             i_cqp_bvalid,
     input  logic             i_cqp_bready,
     input  logic [QID_W-1:0] i_cqp_bid,
+    input  logic             i_cqe_drop_valid,
+    input  logic [QID_W-1:0] i_cqe_drop_cqid,
     output logic [NUM_Q-1:0] o_cq_busy,
     output logic             o_cq_any_busy
 );
@@ -117,6 +119,8 @@ module sqs_qctx
   logic    [       QID_W-1:0]                  cqe_cqid_r;
   logic                                        cqp_take_r;
   logic    [       QID_W-1:0]                  cqp_bid_r;
+  logic                                        drop_r;
+  logic    [       QID_W-1:0]                  drop_cqid_r;
   logic    [       NUM_Q-1:0][CPL_COUNT_W-1:0] cpl_count_r;
   logic    [       NUM_Q-1:0][CPL_COUNT_W-1:0] cpl_count_nxt;
   logic    [       NUM_Q-1:0]                  cq_busy_r;
@@ -285,8 +289,9 @@ module sqs_qctx
 
   // completion counts per cq
   // Transfers are registered before they reach the counts. A write response
-  // can still arrive for a completion posted before a controller reset or a
-  // block reset cleared the count, so a decrement stops at zero.
+  // or a drop reported by the queue manager can still arrive for a completion
+  // posted before a controller reset or a block reset cleared the count, so
+  // the decrements stop at zero. Both may lower one count in one cycle.
   assign cqe_take  = i_cqe_valid && i_cqe_ready;
   assign cqp_take  = i_cqp_bvalid && i_cqp_bready;
 
@@ -304,24 +309,39 @@ module sqs_qctx
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_r      <= 1'b0;
+      drop_cqid_r <= '0;
+    end else begin
+      drop_r      <= i_cqe_drop_valid;
+      drop_cqid_r <= i_cqe_drop_cqid;
+    end
+  end
+
   always_comb begin
     for (int q = 0; q < NUM_Q; q++) begin
       logic count_up;
-      logic count_down;
+      logic [1:0] down_req;
+      logic [1:0] down;
       count_up = cqe_take_r && cqe_cqid_r == QID_W'(q);
-      count_down = cqp_take_r && cqp_bid_r == QID_W'(q) && cpl_count_r[q] != '0;
+      down_req = 2'(cqp_take_r && cqp_bid_r == QID_W'(q))
+          + 2'(drop_r && drop_cqid_r == QID_W'(q));
+      // decrements stop at zero, before the increment of this cycle counts
+      down = down_req;
+      if (cpl_count_r[q][CPL_COUNT_W-1:2] == '0 && cpl_count_r[q][1:0] < down_req) begin
+        down = cpl_count_r[q][1:0];
+      end
       cpl_count_nxt[q] = cpl_count_r[q];
       if (i_ctrl_clear) begin
         cpl_count_nxt[q] = '0;
-      end else if (count_up && !count_down) begin
-        cpl_count_nxt[q] = cpl_count_r[q] + 1'b1;
-      end else if (count_down && !count_up) begin
-        cpl_count_nxt[q] = cpl_count_r[q] - 1'b1;
+      end else begin
+        cpl_count_nxt[q] = cpl_count_r[q] + CPL_COUNT_W'(count_up) - CPL_COUNT_W'(down);
       end
 
       // busy without waiting for the adder
-      cq_busy_nxt[q] = !i_ctrl_clear && (count_up || cpl_count_r[q][CPL_COUNT_W-1:1] != '0
-          || (cpl_count_r[q][0] && !count_down));
+      cq_busy_nxt[q] = !i_ctrl_clear && (count_up || cpl_count_r[q][CPL_COUNT_W-1:2] != '0
+          || cpl_count_r[q][1:0] > down_req);
     end
   end
 
@@ -375,7 +395,8 @@ module sqs_qctx
     if (i_rst_n) begin
       for (int q = 0; q < NUM_Q; q++) begin
         posts_open_r[q] <= posts_open_r[q] + 32'(cqe_take && i_cqe_cqid == QID_W'(q))
-            - 32'(cqp_take && i_cqp_bid == QID_W'(q));
+            - 32'(cqp_take && i_cqp_bid == QID_W'(q))
+            - 32'(i_cqe_drop_valid && i_cqe_drop_cqid == QID_W'(q));
       end
     end
   end
@@ -390,6 +411,8 @@ module sqs_qctx
   logic cpl_count_room;
   logic cpl_count_in_bounds;
   logic cqp_bid_owed;
+  logic cqe_drop_owed;
+  logic drop_count_in_bounds;
   logic [NUM_Q-1:0] cq_busy_from_count;
   always_comb begin
     for (int q = 0; q < NUM_Q; q++) begin
@@ -425,7 +448,15 @@ module sqs_qctx
     cpl_count_room = qid_ok(cqe_cqid_r) && cpl_count_r[cqe_cqid_r] != CPL_COUNT_MAX;
     cqp_bid_owed = qid_ok(i_cqp_bid) && posts_open_r[i_cqp_bid] != '0;
     cpl_count_in_bounds = qid_ok(cqp_bid_r) &&
-        32'(cpl_count_r[cqp_bid_r]) <= posts_open_r[cqp_bid_r] + 1;
+        32'(cpl_count_r[cqp_bid_r]) <= posts_open_r[cqp_bid_r] + 1
+        + 32'(drop_r && drop_cqid_r == cqp_bid_r);
+    // a drop stands for a completion taken in an earlier cycle and neither
+    // written nor dropped yet, also counting a write response in this cycle
+    cqe_drop_owed = qid_ok(i_cqe_drop_cqid) && posts_open_r[i_cqe_drop_cqid]
+        > 32'(cqp_take && i_cqp_bid == i_cqe_drop_cqid);
+    drop_count_in_bounds = qid_ok(drop_cqid_r) &&
+        32'(cpl_count_r[drop_cqid_r]) <= posts_open_r[drop_cqid_r] + 1
+        + 32'(cqp_take_r && cqp_bid_r == drop_cqid_r);
   end
 
   logic qctl_space_before_r;
@@ -537,6 +568,11 @@ module sqs_qctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cqp_take |-> cqp_bid_owed);
   a_cpl_count_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cqp_take_r |-> cpl_count_in_bounds);
+  // the drop rule of the queue manager
+  a_cqe_drop_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cqe_drop_valid |-> cqe_drop_owed);
+  a_drop_count_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_r |-> drop_count_in_bounds);
   // the busy flag covers every cycle in which the view lags a command
   a_view_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) awake_before_r |-> view_shows_commands);

@@ -13,6 +13,20 @@ module sqs_tdn
     input  logic   [    CID_W-1:0] i_cmd_cid,
     input  logic   [          3:0] i_cmd_eng,
 
+    input  logic                 i_hcmd_valid,
+    output logic                 o_hcmd_ready,
+    input  fw_op_e               i_hcmd_op,
+    input  logic [HTICKET_W-1:0] i_hcmd_ticket,
+    input  logic [    QID_W-1:0] i_hcmd_sqid,
+    input  logic [    QID_W-1:0] i_hcmd_cqid,
+
+    output logic                       o_hdone_valid,
+    input  logic                       i_hdone_ready,
+    output logic       [HTICKET_W-1:0] o_hdone_ticket,
+    output fw_op_e                     o_hdone_op,
+    output fw_result_e                 o_hdone_result,
+    output logic       [    QID_W-1:0] o_hdone_qid,
+
     output logic                      o_fwdone_valid,
     input  logic                      i_fwdone_ready,
     output logic       [TICKET_W-1:0] o_fwdone_ticket,
@@ -99,11 +113,15 @@ module sqs_tdn
   logic        [             3:0]               promised_nxt;
   logic                                         credit_ok_r;
   logic                                         cmd_take;
-  logic                                         cmd_sq_in_range;
-  logic                                         cmd_sq_active;
+  logic                                         cmd_take_fw;
+  logic                                         cmd_take_hw;
   logic                                         cmd_needs_slot;
-  logic                                         peek_valid_r;
-  logic                                         peek_needs_slot_r;
+  fw_op_e                                       take_op;
+  logic        [    TICKET_W-1:0]               take_ticket;
+  logic        [   QID_ARG_W-1:0]               take_sqid;
+  logic        [   QID_ARG_W-1:0]               take_cqid;
+  logic        [       CID_W-1:0]               take_cid;
+  logic        [             3:0]               take_eng;
   logic                                         fwdone_take;
 
   // queue pulses
@@ -120,6 +138,7 @@ module sqs_tdn
 
   // slots
   logic        [   NUM_SLOTS-1:0]               slot_busy;
+  logic        [   NUM_SLOTS-1:0]               slot_hw_r;
   logic        [   NUM_SLOTS-1:0]               slot_pick;
   logic                                         slot_any_free;
   logic        [   NUM_SLOTS-1:0]               slot_start;
@@ -141,6 +160,7 @@ module sqs_tdn
   fw_result_e  [   NUM_SLOTS-1:0]               slot_done_result;
   logic        [   NUM_SLOTS-1:0][   QID_W-1:0] slot_done_qid;
   logic        [NUM_DONE_SRC-1:0]               done_req;
+  logic        [NUM_DONE_SRC-1:0]               done_hw;
   logic        [NUM_DONE_SRC-1:0]               done_arb_grant;
   logic        [NUM_DONE_SRC-1:0]               done_grant;
   logic        [  DONE_IDX_W-1:0]               unused_done_idx;
@@ -148,6 +168,10 @@ module sqs_tdn
   logic                                         done_load;
   done_entry_t                                  done_entry;
   done_entry_t                                  fwdone_entry;
+  logic        [NUM_DONE_SRC-1:0]               hdone_arb_grant;
+  logic        [  DONE_IDX_W-1:0]               unused_hdone_idx;
+  logic                                         hdone_any;
+  done_entry_t                                  hdone_entry;
 
   // padded queue views
   qstate_e     [    QID_SPAN-1:0]               sq_state_all;
@@ -168,6 +192,7 @@ module sqs_tdn
   logic                                         head_start;
   logic                                         head_turn;
   logic                                         head_claims_slot;
+  logic                                         head_hw;
   fw_op_e                                       head_op;
   logic        [    TICKET_W-1:0]               head_ticket;
   logic        [       QID_W-1:0]               head_sqid;
@@ -191,36 +216,60 @@ module sqs_tdn
   logic        [       QID_W-1:0]               qf_take_qid_r;
 
   // command intake
-  // A delete or abort of an active SQ stays in the command FIFO while every
-  // slot is busy, so the FIFO level seen by firmware counts it. Other commands
-  // go on, once the queue state has settled from the last pulse.
-  assign cmd_sq_in_range = qid_in_range(i_cmd_sqid);
-  assign cmd_sq_active = cmd_sq_in_range && sq_state_all[i_cmd_sqid[QID_W-1:0]] == Q_ACTIVE;
-  assign cmd_needs_slot = cmd_sq_active
-      && ((i_cmd_op == OP_DELETE_SQ && i_cmd_sqid != '0) || i_cmd_op == OP_ABORT);
-
-  // The head of the FIFO is classified a cycle ahead, which keeps the queue
-  // state lookup off the ready path. A classification is used only for the
-  // entry that was already at the head in the cycle before.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      peek_valid_r <= 1'b0;
-    end else begin
-      peek_valid_r <= i_cmd_valid && !cmd_take;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    peek_needs_slot_r <= cmd_needs_slot;
-  end
-
-  assign o_cmd_ready = head_empty && credit_ok_r && !qf_turn
-      && (i_flush || slot_any_free || (peek_valid_r && decide_ok && !peek_needs_slot_r));
-  assign cmd_take = i_cmd_valid && o_cmd_ready;
+  // The firmware FIFO head and the hardware command port merge here, one
+  // command per cycle. A delete or abort of an active SQ stays at its source
+  // while every slot is busy, so the FIFO level seen by firmware counts it.
+  // Other commands go on, once the queue state has settled from the last pulse.
+  sqs_tdn_merge u_merge (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (i_flush),
+      .i_cmd_valid    (i_cmd_valid),
+      .o_cmd_ready    (o_cmd_ready),
+      .i_cmd_op       (i_cmd_op),
+      .i_cmd_ticket   (i_cmd_ticket),
+      .i_cmd_sqid     (i_cmd_sqid),
+      .i_cmd_cqid     (i_cmd_cqid),
+      .i_cmd_cid      (i_cmd_cid),
+      .i_cmd_eng      (i_cmd_eng),
+      .i_hcmd_valid   (i_hcmd_valid),
+      .o_hcmd_ready   (o_hcmd_ready),
+      .i_hcmd_op      (i_hcmd_op),
+      .i_hcmd_ticket  (i_hcmd_ticket),
+      .i_hcmd_sqid    (i_hcmd_sqid),
+      .i_hcmd_cqid    (i_hcmd_cqid),
+      .i_head_empty   (head_empty),
+      .i_qf_turn      (qf_turn),
+      .i_fw_credit_ok (credit_ok_r),
+      .i_slot_any_free(slot_any_free),
+      .i_decide_ok    (decide_ok),
+      .i_sq_state_all (sq_state_all),
+      .o_take         (cmd_take),
+      .o_take_fw      (cmd_take_fw),
+      .o_take_hw      (cmd_take_hw),
+      .o_op           (take_op),
+      .o_ticket       (take_ticket),
+      .o_sqid         (take_sqid),
+      .o_cqid         (take_cqid),
+      .o_cid          (take_cid),
+      .o_eng          (take_eng),
+      .o_needs_slot   (cmd_needs_slot),
+      .i_hdone_push   (hdone_any),
+      .i_hdone_ticket (hdone_entry.ticket[HTICKET_W-1:0]),
+      .i_hdone_op     (hdone_entry.op),
+      .i_hdone_result (hdone_entry.result),
+      .i_hdone_qid    (hdone_entry.qid),
+      .o_hdone_valid  (o_hdone_valid),
+      .i_hdone_ready  (i_hdone_ready),
+      .o_hdone_ticket (o_hdone_ticket),
+      .o_hdone_op     (o_hdone_op),
+      .o_hdone_result (o_hdone_result),
+      .o_hdone_qid    (o_hdone_qid)
+  );
 
   // done credits
   assign fwdone_take = o_fwdone_valid && i_fwdone_ready;
-  assign promised_nxt = promised_r + 4'(cmd_take) + 4'(qf_start) - 4'(fwdone_take);
+  assign promised_nxt = promised_r + 4'(cmd_take_fw) + 4'(qf_start) - 4'(fwdone_take);
 
   // decision rights
   assign qf_turn = qf_valid && qf_turn_r;
@@ -269,14 +318,16 @@ module sqs_tdn
       .i_rst_n        (i_rst_n),
       .i_flush        (i_flush),
       .i_cmd_take     (cmd_take),
-      .i_cmd_op       (i_cmd_op),
-      .i_cmd_ticket   (i_cmd_ticket),
-      .i_cmd_sqid     (i_cmd_sqid),
-      .i_cmd_cqid     (i_cmd_cqid),
-      .i_cmd_cid      (i_cmd_cid),
-      .i_cmd_eng      (i_cmd_eng),
+      .i_cmd_hw       (cmd_take_hw),
+      .i_cmd_op       (take_op),
+      .i_cmd_ticket   (take_ticket),
+      .i_cmd_sqid     (take_sqid),
+      .i_cmd_cqid     (take_cqid),
+      .i_cmd_cid      (take_cid),
+      .i_cmd_eng      (take_eng),
       .o_empty        (head_empty),
       .o_claims_slot  (head_claims_slot),
+      .o_hw           (head_hw),
       .i_turn         (head_turn),
       .i_decide_ok    (decide_ok),
       .i_pulse_free   (pulse_free),
@@ -389,6 +440,19 @@ module sqs_tdn
     end
   end
 
+  // a slot answers on the port of the command that started it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_hw_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (slot_start[s]) begin
+          slot_hw_r[s] <= head_start && head_hw;
+        end
+      end
+    end
+  end
+
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     sqs_tdn_slot u_slot (
         .i_clk         (i_clk),
@@ -478,9 +542,11 @@ module sqs_tdn
   assign o_del_cq_valid = (pulse_r == P_DEL_CQ) && !i_flush;
   assign o_del_cq_cqid = pulse_cqid_r;
 
-  // done entries, round robin into an output slice
+  // done entries, round robin into an output slice for firmware commands and
+  // queue faults, and into the hardware done FIFO for hardware commands
   assign done_req = {head_report_req, slot_done_req};
-  assign done_grant = done_load ? done_arb_grant : '0;
+  assign done_hw = {head_hw, slot_hw_r};
+  assign done_grant = (done_load ? done_arb_grant : '0) | hdone_arb_grant;
   assign slot_done_grant = done_grant[NUM_SLOTS-1:0];
 
   sqs_rr_arb #(
@@ -488,12 +554,41 @@ module sqs_tdn
   ) u_done_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (done_req),
+      .i_req      (done_req & ~done_hw),
       .i_advance  (done_load),
       .o_grant    (done_arb_grant),
       .o_grant_idx(unused_done_idx),
       .o_any      (done_any)
   );
+
+  // The hardware done FIFO always has room, because the merge takes a
+  // hardware command only while fewer commands are unanswered than it holds.
+  sqs_rr_arb #(
+      .N(NUM_DONE_SRC)
+  ) u_hdone_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (done_req & done_hw),
+      .i_advance  (1'b1),
+      .o_grant    (hdone_arb_grant),
+      .o_grant_idx(unused_hdone_idx),
+      .o_any      (hdone_any)
+  );
+
+  always_comb begin
+    hdone_entry.ticket = head_ticket;
+    hdone_entry.op     = head_op;
+    hdone_entry.result = head_report_result;
+    hdone_entry.qid    = head_report_qid;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (hdone_arb_grant[s]) begin
+        hdone_entry.ticket = slot_done_ticket[s];
+        hdone_entry.op     = slot_done_op[s];
+        hdone_entry.result = slot_done_result[s];
+        hdone_entry.qid    = slot_done_qid[s];
+      end
+    end
+  end
 
   always_comb begin
     done_entry.ticket = head_ticket;
@@ -555,6 +650,9 @@ module sqs_tdn
   assert property (@(posedge i_clk) disable iff (!i_rst_n) promised_r <= 4'd8);
   a_one_reservation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cmd_take && qf_start));
+  a_done_one_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((done_load ? done_arb_grant : '0) & hdone_arb_grant) == '0);
   a_slot_cmd_waits_in_fifo :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cmd_take && !i_flush && cmd_needs_slot |-> slot_any_free);

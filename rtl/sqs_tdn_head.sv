@@ -8,6 +8,7 @@ module sqs_tdn_head
     input logic i_flush,
 
     input  logic                   i_cmd_take,
+    input  logic                   i_cmd_hw,
     input  fw_op_e                 i_cmd_op,
     input  logic   [ TICKET_W-1:0] i_cmd_ticket,
     input  logic   [QID_ARG_W-1:0] i_cmd_sqid,
@@ -16,6 +17,7 @@ module sqs_tdn_head
     input  logic   [          3:0] i_cmd_eng,
     output logic                   o_empty,
     output logic                   o_claims_slot,
+    output logic                   o_hw,
 
     input logic i_turn,
     input logic i_decide_ok,
@@ -67,6 +69,11 @@ module sqs_tdn_head
     return int'(qid) <= NUM_IOQ;
   endfunction
 
+  // the hardware command port carries queue creates and deletes only
+  function automatic logic hw_op_ok(fw_op_e op);
+    return op == OP_CREATE_SQ || op == OP_CREATE_CQ || op == OP_DELETE_SQ || op == OP_DELETE_CQ;
+  endfunction
+
   head_state_e                state_r;
   head_state_e                state_nxt;
   fw_op_e                     op_r;
@@ -76,6 +83,8 @@ module sqs_tdn_head
   logic        [   CID_W-1:0] cid_r;
   logic        [    DE_W-1:0] de_r;
   logic        [   QID_W-1:0] qid_r;
+  logic                       hw_r;
+  logic                       op_bad_r;
   fw_result_e                 result_r;
   fw_result_e                 result_nxt;
   logic                       cre_sq;
@@ -133,7 +142,10 @@ module sqs_tdn_head
       end
 
       H_DECIDE: begin
-        if (decide) begin
+        if (decide && op_bad_r) begin
+          state_nxt  = H_REPORT;
+          result_nxt = RES_INVALID;
+        end else if (decide) begin
           case (op_r)
             OP_CREATE_CQ: begin
               if (!cq_ok_r || !(cq_now_r == Q_IDLE || cq_now_r == Q_DELETED)) begin
@@ -283,9 +295,13 @@ module sqs_tdn_head
     if (!i_rst_n) begin
       state_r  <= H_EMPTY;
       result_r <= RES_OK;
+      hw_r     <= 1'b0;
     end else begin
       state_r  <= state_nxt;
       result_r <= result_nxt;
+      if (i_cmd_take) begin
+        hw_r <= i_cmd_hw;
+      end
     end
   end
 
@@ -301,6 +317,7 @@ module sqs_tdn_head
       sq_ok_r       <= qid_in_range(i_cmd_sqid) && (i_cmd_sqid != '0);
       cq_ok_r       <= qid_in_range(i_cmd_cqid) && (i_cmd_cqid != '0);
       eng_ok_r      <= int'(i_cmd_eng) < NUM_DE;
+      op_bad_r      <= i_cmd_hw && !hw_op_ok(i_cmd_op);
       case (i_cmd_op)
         OP_CREATE_CQ, OP_DELETE_CQ: qid_r <= i_cmd_cqid[QID_W-1:0];
         OP_CREATE_SQ, OP_DELETE_SQ, OP_ABORT: qid_r <= i_cmd_sqid[QID_W-1:0];
@@ -316,6 +333,7 @@ module sqs_tdn_head
 
   // outputs
   assign o_empty = state_r == H_EMPTY;
+  assign o_hw = hw_r;
   assign o_cre_sq = cre_sq;
   assign o_cre_cq = cre_cq;
   assign o_del_sq = del_sq;

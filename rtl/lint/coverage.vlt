@@ -12,7 +12,7 @@ coverage_off -file "*/sqs_dmq.sv" -lines 376
 coverage_off -file "*/sqs_tag_decide.sv" -lines 281-282
 
 // the head state register is loaded only with its named states
-coverage_off -file "*/sqs_tdn_head.sv" -lines 263
+coverage_off -file "*/sqs_tdn_head.sv" -lines 275
 
 // the three-bit slot state uses all eight codes
 coverage_off -file "*/sqs_tdn_slot.sv" -lines 136

@@ -1,15 +1,15 @@
 # the extra loop pass repeats the writes of the last one, so the mutant is
 # combinationally equal and the unchanged submodules are black boxes
 [gold]
-read_slang -D SYNTHESIS --keep-hierarchy --top sqs_evt rtl/sqs_pkg.sv rtl/sqs_ram_1r1w.sv rtl/sqs_fifo.sv rtl/sqs_rr_arb.sv rtl/sqs_evt_abt.sv rtl/sqs_evt_log.sv rtl/sqs_evt_qwdg.sv rtl/sqs_evt.sv
+read_slang -D SYNTHESIS --keep-hierarchy --top sqs_evt rtl/sqs_pkg.sv rtl/sqs_ram_1r1w.sv rtl/sqs_fifo.sv rtl/sqs_rr_arb.sv rtl/sqs_evt_abt.sv rtl/sqs_evt_log.sv rtl/sqs_evt_fn.sv rtl/sqs_evt_qwdg.sv rtl/sqs_evt.sv
 prep -top sqs_evt
-blackbox sqs_evt_abt* sqs_evt_log* sqs_evt_qwdg*
+blackbox sqs_evt_abt* sqs_evt_log* sqs_evt_fn* sqs_evt_qwdg*
 hierarchy -top sqs_evt
 
 [gate]
-read_slang -D SYNTHESIS --keep-hierarchy --top sqs_evt rtl/sqs_pkg.sv rtl/sqs_ram_1r1w.sv rtl/sqs_fifo.sv rtl/sqs_rr_arb.sv rtl/sqs_evt_abt.sv rtl/sqs_evt_log.sv rtl/sqs_evt_qwdg.sv build/mutants/m28/rtl/sqs_evt.sv
+read_slang -D SYNTHESIS --keep-hierarchy --top sqs_evt rtl/sqs_pkg.sv rtl/sqs_ram_1r1w.sv rtl/sqs_fifo.sv rtl/sqs_rr_arb.sv rtl/sqs_evt_abt.sv rtl/sqs_evt_log.sv rtl/sqs_evt_fn.sv rtl/sqs_evt_qwdg.sv build/mutants/m28/rtl/sqs_evt.sv
 prep -top sqs_evt
-blackbox sqs_evt_abt* sqs_evt_log* sqs_evt_qwdg*
+blackbox sqs_evt_abt* sqs_evt_log* sqs_evt_fn* sqs_evt_qwdg*
 hierarchy -top sqs_evt
 
 [collect *]
