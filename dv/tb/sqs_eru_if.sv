@@ -124,6 +124,38 @@ interface sqs_eru_if
   logic [NUM_ENG-1:0][1:0]                 i_tap_bresp;
   logic [NUM_PAR-1:0]                      i_par_err;
 
+  // queue manager ports
+  logic                                    i_hcmd_valid;
+  logic                                    o_hcmd_ready;
+  fw_op_e                                  i_hcmd_op;
+  logic [HTICKET_W-1:0]                    i_hcmd_ticket;
+  logic [QID_W-1:0]                        i_hcmd_sqid;
+  logic [QID_W-1:0]                        i_hcmd_cqid;
+  logic                                    o_hdone_valid;
+  logic                                    i_hdone_ready;
+  logic [HTICKET_W-1:0]                    o_hdone_ticket;
+  fw_op_e                                  o_hdone_op;
+  fw_result_e                              o_hdone_result;
+  logic [QID_W-1:0]                        o_hdone_qid;
+  ctrl_state_e                             o_ctrl_state;
+  logic                                    o_q_clear;
+  logic [NUM_Q-1:0]                        o_cq_busy;
+  logic                                    i_cqe_drop_valid;
+  logic [QID_W-1:0]                        i_cqe_drop_cqid;
+  logic [NUM_Q-1:0]                        i_contain_mask;
+  logic                                    o_fevt_valid;
+  logic                                    i_fevt_ready;
+  logic [QID_W-1:0]                        o_fevt_qid;
+  logic                                    o_evs_valid;
+  ev_class_e                               o_evs_class;
+  severity_e                               o_evs_sev;
+  logic                                    o_evs_func;
+  logic [4:0]                              o_evs_src;
+  logic                                    o_evs_qid_valid;
+  logic [QID_W-1:0]                        o_evs_qid;
+  logic                                    o_evs_tag_valid;
+  logic [TAG_W-1:0]                        o_evs_tag;
+
   // burst lengths of the engines' own AXI ports, seen by the testbench only
   logic [NUM_ENG-1:0][7:0]                 tb_arlen;
   logic [NUM_ENG-1:0][7:0]                 tb_awlen;
@@ -145,7 +177,7 @@ interface sqs_eru_if
   wire quiet_ports = !(o_apb_pready || o_hreg_ready || o_ins_ready || o_ins_rsp_valid
       || o_qctl_valid || o_fack_ready || o_cpl_ready || o_cqe_valid || o_rel_valid
       || (|o_desc_ready) || (|o_edesc_valid) || (|o_edone_ready) || (|o_done_valid)
-      || (|o_cancel_valid));
+      || (|o_cancel_valid) || o_hcmd_ready || o_hdone_valid || o_fevt_valid || o_evs_valid);
 
   // outputs seen at an edge were set at the edge before, so they must be low when
   // that edge or the one before it sampled i_rst_n low. only edges after the first
@@ -215,6 +247,24 @@ interface sqs_eru_if
   else begin
     assert_errors++;
     $error("o_rel payload changed before its transfer");
+  end
+
+  hdone_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hdone_valid && !i_hdone_ready
+      |=> o_hdone_valid && $stable({o_hdone_ticket, o_hdone_op, o_hdone_result, o_hdone_qid}))
+  else begin
+    assert_errors++;
+    $error("o_hdone valid or payload changed before its transfer");
+  end
+
+  // the function-event output may drop its valid at a controller reset's clears
+  fevt_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fevt_valid && !i_fevt_ready ##1 o_fevt_valid |-> $stable(o_fevt_qid))
+  else begin
+    assert_errors++;
+    $error("o_fevt payload changed before its transfer");
   end
 
   apb_no_wait :

@@ -132,6 +132,18 @@ class sqs_env;
   function void init_inputs();
     vif.i_rst_n = 1'b0;
     vif.i_flr_req = 1'b0;
+    // queue manager ports: no hardware commands, drops or containment, and
+    // every done entry and function event taken at once
+    vif.i_hcmd_valid = 1'b0;
+    vif.i_hcmd_op = OP_NOP;
+    vif.i_hcmd_ticket = '0;
+    vif.i_hcmd_sqid = '0;
+    vif.i_hcmd_cqid = '0;
+    vif.i_hdone_ready = 1'b1;
+    vif.i_cqe_drop_valid = 1'b0;
+    vif.i_cqe_drop_cqid = '0;
+    vif.i_contain_mask = '0;
+    vif.i_fevt_ready = 1'b1;
     vif.i_apb_psel = 1'b0;
     vif.i_apb_penable = 1'b0;
     vif.i_apb_pwrite = 1'b0;
