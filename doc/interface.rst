@@ -986,7 +986,9 @@ Hardware command port
 valid/ready stream: once ``i_hcmd_valid`` is raised, it and the payload hold
 until ``o_hcmd_ready`` takes the command. The ops are those of ``CMD``:
 CREATE_SQ (1, with the CQ to bind in ``i_hcmd_cqid``), CREATE_CQ (2),
-DELETE_SQ (3) and DELETE_CQ (4). Any other op is taken and ends INVALID.
+DELETE_SQ (3) and DELETE_CQ (4). Any other op is taken and ends INVALID
+without any other effect; an ABORT of an active SQ, like a DELETE_SQ, is taken
+only once a teardown slot is free, as from the firmware FIFO.
 
 A hardware command is merged with the firmware command FIFO ahead of the
 teardown sequencer and then runs exactly as the same command pushed through
