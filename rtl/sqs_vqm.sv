@@ -150,6 +150,8 @@ module sqs_vqm
   logic                                       evt_qid_valid;
   logic       [     PQ_W-1:0]                 evt_qid;
   logic                                       unused_evs;
+  logic                                       awake_r;
+  logic                                       ready_r;
 
   // function table
   logic                                       cfg_valid;
@@ -245,9 +247,20 @@ module sqs_vqm
   dberr_t                                     dberr;
   logic       [NUM_COUNT-1:0]                 count_pulse;
 
+  // function events are taken from the second cycle after reset, as every ready
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      awake_r <= 1'b0;
+      ready_r <= 1'b0;
+    end else begin
+      awake_r <= 1'b1;
+      ready_r <= awake_r;
+    end
+  end
+
   assign evs_use = i_evs_valid && !i_evs_func;
-  assign o_fevt_ready = !evs_use;
-  assign evt_valid = evs_use || i_fevt_valid;
+  assign o_fevt_ready = ready_r && !evs_use;
+  assign evt_valid = evs_use || (i_fevt_valid && o_fevt_ready);
   assign evt_sev = evs_use ? i_evs_sev : sqs_pkg::SEV_QUEUE;
   assign evt_contained = !evs_use;
   assign evt_qid_valid = evs_use ? i_evs_qid_valid : 1'b1;
