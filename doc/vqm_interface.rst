@@ -530,6 +530,12 @@ commands are merged round robin when both wait, up to 16 commands outstanding
 at Squaresail-ERU. Each done is routed by its ticket to the done FIFO or to the
 engine. Done entries enter the FIFO in the order their dones return.
 
+A command that wins the merge while Squaresail-ERU's controller state is not
+READY, SHN_WAIT or SHN_DONE never reaches Squaresail-ERU. It ends FLUSHED one
+cycle later, as if Squaresail-ERU had flushed it. This ends the commands that a
+queue clear leaves in the path of a teardown or enable it has ended. A command
+already offered on ``o_hcmd`` stays offered until it is taken.
+
 The queue table follows the commands: a create makes its queue exist with its
 size (and for an SQ its bound CQ) at the handshake, and a create that ends
 other than OK removes it again. A delete marks its queue as dying at the

@@ -3,6 +3,10 @@ module sqs_vqm_cmd
   import sqs_pkg::fw_result_e;
   import sqs_pkg::ctrl_state_e;
   import sqs_pkg::severity_e;
+  import sqs_pkg::CST_READY;
+  import sqs_pkg::RES_FLUSHED;
+  import sqs_pkg::CST_SHN_WAIT;
+  import sqs_pkg::CST_SHN_DONE;
   import sqs_pkg::OP_CREATE_SQ;
   import sqs_pkg::OP_CREATE_CQ;
   import sqs_pkg::OP_DELETE_SQ;
@@ -198,6 +202,11 @@ module sqs_vqm_cmd
   logic                                             hdone_ready_r;
   logic                                             awake_r;
   logic                                             hdone_fire;
+  logic                                             ctrl_ok_r;
+  logic                                             local_r;
+  logic       [          HTICKET_W-1:0]             local_ticket_r;
+  logic       [          HTICKET_W-1:0]             done_ticket;
+  fw_result_e                                       done_result;
   logic                                             fw_done_fire;
   logic                                             done_push;
   logic                                             done_push_ready;
@@ -369,7 +378,23 @@ module sqs_vqm_cmd
     end
   end
 
-  assign slot_free = (!hcmd_valid_r || i_hcmd_ready) && tkt_any_free;
+  // Outside a running controller a command never reaches sqs_eru. It takes a
+  // ticket as usual and ends FLUSHED in the next cycle, so that the engine and
+  // firmware see one done for it. This covers commands left in the path when a
+  // queue clear ends the teardown or enable that sent them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl_ok_r      <= 1'b0;
+      local_r        <= 1'b0;
+      local_ticket_r <= '0;
+    end else begin
+      ctrl_ok_r      <= i_ctrl_state inside {CST_READY, CST_SHN_WAIT, CST_SHN_DONE};
+      local_r        <= (fwq_take || eng_take) && !ctrl_ok_r;
+      local_ticket_r <= tkt_free;
+    end
+  end
+
+  assign slot_free = (!hcmd_valid_r || i_hcmd_ready) && tkt_any_free && !local_r;
   assign pick_eng  = eng_valid && (!fwq_valid_r || last_fw_r);
   assign fwq_take  = slot_free && fwq_valid_r && !pick_eng;
   assign eng_take  = slot_free && pick_eng;
@@ -380,9 +405,11 @@ module sqs_vqm_cmd
       hcmd_valid_r <= 1'b0;
       last_fw_r    <= 1'b0;
     end else begin
-      if (fwq_take || eng_take) begin
+      if ((fwq_take || eng_take) && ctrl_ok_r) begin
         hcmd_valid_r <= 1'b1;
         last_fw_r    <= fwq_take;
+      end else if (fwq_take || eng_take) begin
+        last_fw_r <= fwq_take;
       end else if (hcmd_fire) begin
         hcmd_valid_r <= 1'b0;
       end
@@ -410,15 +437,17 @@ module sqs_vqm_cmd
                        : (hcmd_r.op == OP_CREATE_SQ) ? hcmd_r.cq : hcmd_r.pq;
 
   // ticket table
-  assign hdone_fire = i_hdone_valid && hdone_ready_r;
-  assign done_entry = tkt_r[i_hdone_ticket];
-  assign done_applied = tkt_applied_r[i_hdone_ticket];
+  assign hdone_fire = (i_hdone_valid && o_hdone_ready) || local_r;
+  assign done_ticket = local_r ? local_ticket_r : i_hdone_ticket;
+  assign done_result = local_r ? RES_FLUSHED : i_hdone_result;
+  assign done_entry = tkt_r[done_ticket];
+  assign done_applied = tkt_applied_r[done_ticket];
   assign fw_done_fire = hdone_fire && !done_entry.engine;
 
   always_comb begin
     tkt_busy_nxt = tkt_busy_r;
     if (hdone_fire) begin
-      tkt_busy_nxt[i_hdone_ticket] = 1'b0;
+      tkt_busy_nxt[done_ticket] = 1'b0;
     end
     if (fwq_take || eng_take) begin
       tkt_busy_nxt[tkt_free] = 1'b1;
@@ -450,7 +479,7 @@ module sqs_vqm_cmd
   assign done_in = fw_done_fire ?
       '{
           op: done_entry.op,
-          result: i_hdone_result,
+          result: done_result,
           fn: done_entry.fn,
           vqid: done_entry.vqid,
           ticket: done_entry.ticket
@@ -490,7 +519,7 @@ module sqs_vqm_cmd
       edone_op_r     <= done_entry.op;
       edone_fn_r     <= done_entry.fn[FN_W-1:0];
       edone_pq_r     <= done_entry.pq;
-      edone_result_r <= i_hdone_result;
+      edone_result_r <= done_result;
     end
   end
 
@@ -532,7 +561,7 @@ module sqs_vqm_cmd
       .i_done_applied   (done_applied),
       .i_done_op        (done_entry.op),
       .i_done_pq        (done_entry.pq),
-      .i_done_result    (i_hdone_result),
+      .i_done_result    (done_result),
       .i_ctrl_state     (i_ctrl_state),
       .i_q_clear        (i_q_clear),
       .i_adm_sq_size    (i_adm_sq_size),
@@ -557,7 +586,7 @@ module sqs_vqm_cmd
 
   assign o_cmd_count    = cmd_count;
   assign o_done_count   = done_count;
-  assign o_hdone_ready  = hdone_ready_r;
+  assign o_hdone_ready  = hdone_ready_r && !local_r;
   assign o_edone_valid  = edone_valid_r;
   assign o_edone_op     = edone_op_r;
   assign o_edone_fn     = edone_fn_r;
@@ -606,7 +635,7 @@ module sqs_vqm_cmd
       && o_hcmd_ticket == i_hdone_ticket));
   a_hdone_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hdone_fire |-> i_hdone_op == done_entry.op && i_hdone_qid == done_entry.pq);
+      hdone_fire && !local_r |-> i_hdone_op == done_entry.op && i_hdone_qid == done_entry.pq);
   a_pending_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(tkt_busy_count) + 32'(fwq_valid_r) <= NUM_HCMD + 1);

@@ -74,7 +74,7 @@ module tb_sqs_vqm_cmd;
   logic [PQ_W-1:0] hdone_qid = '0;
   fw_result_e hdone_result = RES_OK;
 
-  ctrl_state_e ctrl_state = CST_DISABLED;
+  ctrl_state_e ctrl_state = CST_READY;
   logic q_clear = 1'b0;
   logic [ADM_SIZE_W-1:0] adm_sq_size = 12'd63;
   logic [ADM_SIZE_W-1:0] adm_cq_size = 12'd31;
@@ -500,20 +500,27 @@ module tb_sqs_vqm_cmd;
     @(negedge clk);
     check(!sq_live[0] && !cq_live[0], "admin queues left after the controller reset");
     ctrl_state <= CST_DISABLED;
+    idle(2);
+    ctrl_state <= CST_READY;
+    idle(2);
   endtask
 
-  // a create handed over during the reset sequence of sqs_eru leaves no queue
+  // a command taken outside a running controller never reaches sqs_eru and
+  // ends flushed, also one left in the path by an ended teardown
   task automatic test_reset_sequence();
-    hcmd_rec_t rec;
     @(negedge clk);
     ctrl_state <= CST_RESETTING;
+    idle(2);
     engine(OP_CREATE_CQ, 3, 40, 40, 3);
-    next_hcmd(rec);
-    idle(1);
-    check(!cq_live[40], "a create taken during the reset sequence made a queue");
-    finish(rec, RES_FLUSHED);
     expect_edone(OP_CREATE_CQ, 3, 40, RES_FLUSHED);
+    idle(2);
+    check(!cq_live[40], "a create taken during the reset sequence made a queue");
+    check(issued.size() == 0, "a command reached sqs_eru during the reset sequence");
     ctrl_state <= CST_DISABLED;
+    push(OP_CREATE_CQ, 2, 1, 0, 7, 60);
+    expect_done(60, OP_CREATE_CQ, RES_FLUSHED, 2, 1);
+    check(issued.size() == 0, "a command reached sqs_eru with the controller disabled");
+    ctrl_state <= CST_READY;
   endtask
 
   initial begin
