@@ -378,7 +378,9 @@ The count of a function rises by the count of each grant and falls by one for
 every completion that ``sqs_vqm`` passes to the CQ post engine or drops, every
 insert that Squaresail-ERU refuses (``i_ins_rsp_ok`` low) for one of its SQs,
 and every entry that a fetch return reports dropped. ``i_q_clear`` sets every
-count to 0.
+count to 0. A count never falls below 0: a return or release of a grant made
+before the queue clear that arrives after it changes nothing once the count is
+0. CQ credits are clamped the same way at the zero-based size.
 
 Each CQ has credits, ``size - (posted tail - head) - reserved`` in entries
 with ``size`` zero-based, so a CQ is never handed more completions than it has

@@ -69,6 +69,7 @@ module sqs_vqm_sched
   localparam logic [POOL_W-1:0] POOL_MAX = POOL_W'(4 * GRANT_MAX);
   localparam int ROOM_W = POOL_W + 1;
   localparam int SPAN_W = PTR_W + 1;
+  localparam int WIDE_W = CREDIT_W + 1;
   localparam int TOTAL_W = SLOT_W + FN_W + 1;
   localparam int GROUP = 8;
   localparam int NUM_GROUP = (NUM_FN + GROUP - 1) / GROUP;
@@ -276,6 +277,9 @@ module sqs_vqm_sched
           + GCNT_W'(refuse_valid_r && refuse_fn_r == FN_W'(f))
           + GCNT_W'(rel_valid_r && rel_fn_r == FN_W'(f));
       inflight_nxt[f] = inflight_r[f] + SLOT_W'(inflight_add[f]) - SLOT_W'(inflight_sub[f]);
+      if (SPAN_W'(inflight_r[f]) + SPAN_W'(inflight_add[f]) < SPAN_W'(inflight_sub[f])) begin
+        inflight_nxt[f] = '0;
+      end
       if (clear_r) begin
         inflight_nxt[f] = '0;
       end
@@ -291,6 +295,9 @@ module sqs_vqm_sched
           + CREDIT_W'(rel_valid_r && rel_dropped_r && rel_cq_r == PQ_W'(cq))
           + ((adv_valid_r && adv_pq_r == PQ_W'(cq)) ? CREDIT_W'(adv_delta_r) : '0);
       cq_used_nxt[cq] = cq_used_r[cq] + CREDIT_W'(cq_used_add[cq]) - cq_used_sub[cq];
+      if (WIDE_W'(cq_used_r[cq]) + WIDE_W'(cq_used_add[cq]) < WIDE_W'(cq_used_sub[cq])) begin
+        cq_used_nxt[cq] = '0;
+      end
       if (clear_r || (cq_create_r && cq_create_pq_r == PQ_W'(cq))) begin
         cq_used_nxt[cq] = '0;
       end
@@ -566,7 +573,6 @@ module sqs_vqm_sched
   assign o_ins_refuse = ins_refuse_r;
 
 `ifndef SYNTHESIS
-  localparam int WIDE_W = CREDIT_W + 1;
 
   logic               fetch_stall;
   logic [ SPAN_W-1:0] tail_entries;
@@ -629,14 +635,28 @@ module sqs_vqm_sched
       ga_valid_r && !clear_r |-> cq_used_nxt[ga_cq_r] <= CREDIT_W'(i_cq_size[ga_cq_r]));
 
   // counts
+  // Returns and releases of grants made before a queue clear may still arrive
+  // after it. They are clamped at zero until the first grant after the clear.
+  logic stale_window_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_window_r <= 1'b0;
+    end else if (clear_r) begin
+      stale_window_r <= 1'b1;
+    end else if (ga_valid_r) begin
+      stale_window_r <= 1'b0;
+    end
+  end
+
   a_inflight_no_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !inflight_wrap);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !inflight_wrap || stale_window_r);
   a_inflight_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !inflight_over_cap);
   a_pool_no_overdraw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_now <= TAGS);
   a_cq_used_no_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cq_used_wrap);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cq_used_wrap || stale_window_r);
 `endif
 
 endmodule
