@@ -182,10 +182,13 @@ coverage:
 PNR_UNITS ?= sqs_rst sqs_csr sqs_tdn sqs_qctx sqs_evt sqs_dmq sqs_tag
 PNR_SIZE_sqs_tag ?= 1024:16:4
 PNR_SIZE_sqs_dmq ?= 1024:64:3
+# one register-file wrapper with a register on every pin, outside PNR_UNITS
+PNR_LIST_sqs_ram_tile ?= syn/tile/sqs_ram_tile.f
 PNR_CORES ?= 3
 PNR_SDC := syn/unit.sdc
 PNR_OUT = $(abspath $(BUILD))/pnr
 PNR_SIZE = $(or $(PNR_SIZE_$*),$(NUM_TAGS):$(NUM_IOQ):$(NUM_DMA))
+PNR_LIST = $(or $(PNR_LIST_$*),$(RTL_F))
 PNR_RESULTS = $(PNR_OUT)/$*/flow/results/asap7/$*/base
 
 .PHONY: pnr equiv
@@ -203,7 +206,7 @@ layout-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(PNR_OUT)/$*/stages
 	@set -e; set -- $$(echo $(PNR_SIZE) | tr : ' '); echo "pnr $* at $(PNR_SIZE)"; \
-	  $(MAKE) --no-print-directory synth SYNTH_TOP=$* SYNTH_SDC=$(PNR_SDC) BUILD=$(PNR_OUT)/$* SYNTH_BY_UNIT= \
+	  $(MAKE) --no-print-directory synth SYNTH_TOP=$* SYNTH_F=$(PNR_LIST) SYNTH_SDC=$(PNR_SDC) BUILD=$(PNR_OUT)/$* SYNTH_BY_UNIT= \
 	    NUM_TAGS=$$1 NUM_IOQ=$$2 NUM_DMA=$$3 JOBS=$(PNR_CORES) SYNTH_STAGES=$(PNR_OUT)/$*/stages
 	@rm -rf $(PNR_OUT)/$*/flow $(PNR_OUT)/$*/equiv $(PNR_OUT)/$*/layout.seconds $(PNR_OUT)/$*/summary.*
 	@mkdir -p $(PNR_RESULTS)
@@ -220,7 +223,7 @@ equiv-%:
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "equiv: no routed netlist of $*"; exit 1; }
 	@set -- $$(echo $(PNR_SIZE) | tr : ' '); mkdir -p $(PNR_OUT)/$*/equiv; start=$$(date +%s); \
 	  EQUIV_OUT=$(PNR_OUT)/$*/equiv EQUIV_TOP=$* EQUIV_NETLIST=$(PNR_RESULTS)/6_final.v \
-	  EQUIV_STAGES=$(PNR_OUT)/$*/stages EQUIV_LIST=$(RTL_F) EQUIV_BOX_LIST=$(MODEL_F) EQUIV_BOXES="$(MACROS)" EQUIV_LIBS="$(WC_LIBS)" \
+	  EQUIV_STAGES=$(PNR_OUT)/$*/stages EQUIV_LIST=$(PNR_LIST) EQUIV_BOX_LIST=$(MODEL_F) EQUIV_BOXES="$(MACROS)" EQUIV_LIBS="$(WC_LIBS)" \
 	  EQUIV_DEFINES="SQS_NUM_TAGS=$$1 SQS_NUM_IOQ=$$2 SQS_NUM_DMA=$$3" $(EQUIV_CMD); status=$$?; \
 	  echo $$status > $(PNR_OUT)/$*/equiv/status; \
 	  echo $$(( $$(date +%s) - start )) > $(PNR_OUT)/$*/equiv/seconds; exit $$status

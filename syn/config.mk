@@ -23,6 +23,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # floorplan
 ifeq ($(DESIGN_NAME),sqs_tag)
 export CORE_UTILIZATION ?= 35
+else ifeq ($(DESIGN_NAME),sqs_ram_tile)
+export CORE_UTILIZATION ?= 20
 else
 export CORE_UTILIZATION ?= 50
 endif
