@@ -8,10 +8,7 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 
-# The 210 signal pins of fakeregfile_128x64 lie on M4 along one long edge, so
-# keep 6 um beside each macro and leave the table a sparser core, to give the
-# router room at the pin edges. With 2 um and 50 % it left about 3,000
-# violations there, with 6 um and 35 % about 400.
+# halo of macros placed by the macro placer; the table places its own
 export MACRO_PLACE_HALO = 6 2
 
 # setup at the slow corner, hold at both
@@ -21,10 +18,15 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
+# The table's macros stand in columns with their pin edges facing west, and
+# the power grid keeps its M5 straps off those edges.
 ifeq ($(DESIGN_NAME),sqs_tag)
 export CORE_UTILIZATION ?= 35
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))sqs_tag_macros.tcl
+export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn.tcl
 else ifeq ($(DESIGN_NAME),sqs_ram_tile)
 export CORE_UTILIZATION ?= 20
+export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn.tcl
 else
 export CORE_UTILIZATION ?= 50
 endif
