@@ -157,10 +157,14 @@ because the whole block is far past the 40,000 cells that a layout run takes
 here. `sqs_tag` runs at 1024/16/4 (all 1,024 entries and its 22 macros, a
 quarter of the queues) and `sqs_dmq` at 1024/64/3, because each is past
 40,000 cells alone at the default sizes; the other five units run at the
-default sizes. Six units route with no DRC violation and no negative setup or
-hold slack at the slow and fast corners at 1.875 ns, and every routed netlist,
-`sqs_tag`'s included, is proved equal to its RTL. `sqs_tag` does not route
-clean (see the known issues). The figures of each unit are in
+default sizes. Every unit routes with no DRC violation and no negative setup
+or hold slack at the slow and fast corners at 1.875 ns, and every routed
+netlist is proved equal to its RTL. The 22 macros of `sqs_tag` are placed in
+columns by a script of the layout settings, with their pin edges clear of
+other macros and of the power straps, because the placer's own floorplans
+left hundreds of router violations at those edges. A single macro with a
+register on every pin (`make pnr-sqs_ram_tile`) routes clean with the same
+settings. The figures of each unit and the floorplan of the table are in
 [syn/README.rst](syn/README.rst).
 
 | unit | size | cells | WC setup / hold | BC setup / hold | DRC | equivalence |
@@ -171,7 +175,7 @@ clean (see the known issues). The figures of each unit are in
 | sqs_qctx | 1024/64/4 | 12,399 | 670.0 / 34.8 ps | 790.6 / 20.5 ps | 0 | proved |
 | sqs_evt | 1024/64/4 | 34,185 | 359.4 / 30.6 ps | 631.4 / 11.5 ps | 0 | proved |
 | sqs_dmq | 1024/64/3 | 38,745 | 761.4 / 20.0 ps | 832.2 / 9.2 ps | 0 | proved |
-| sqs_tag | 1024/16/4 | 45,687 | 298.5 / 44.1 ps (placement estimate) | 561.5 / 12.6 ps (placement estimate) | 403 | proved |
+| sqs_tag | 1024/16/4 | 46,388 | 333.7 / 45.1 ps | 622.1 / 15.4 ps | 0 | proved |
 
 `make formal` proves at 4 tags, 2 queues and 1 engine per direction that the
 in-flight table keeps its per-queue lists consistent, ends every command
@@ -204,12 +208,6 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
 
 ## Known issues
 
-- `make pnr-sqs_tag` fails, so `make pnr` stops at that unit (`make -k pnr`
-  runs the others). At 1024/16/4 the router leaves 403 violations, 42 of them
-  shorts, at the M4 pin edges of the 22 fakeregfile_128x64 macros, whose
-  signal pins sit 0.024 um from the macro's own M4 power rails. This is the
-  best of six floorplans tried. The shorts make extraction refuse the layout,
-  so its slacks are placement estimates.
 - A RESET_ENGINE whose engine never raises or never lowers its reset done, or
   never lowers its quiesce acknowledge, waits until a controller reset. Only
   the controller sequence has timeouts on those waits.
