@@ -797,14 +797,27 @@ Actions: log only writes the log entry. A command event aborts its tag and
 generation with cause DATA_ERR through the main lane. A queue event sets the
 SQ's pending bit, which a free teardown slot takes (QUEUE_FAULT teardown). A
 controller-fatal event acts as described under `Controller-fatal events`_.
-Actions never wait behind the log and are never dropped. Each source of
-command events (every data engine's done reports, the descriptor check and
-the done-busy check) holds one pending abort, and the table takes pending
-aborts ahead of all other work. A command event that finds its source's
-pending abort still waiting, for another tag, raises LOST_ACTION. A repeat for
-the same tag and generation merges. DONE_ERR is raised for every done report
+Actions never wait behind the log. DONE_ERR is raised for every done report
 taken with ``err = 1``, also one that the table drops, because the abort it
 makes is itself checked against the record.
+
+Each source of command events (every data engine's done reports, the
+descriptor check and the done-busy check) holds one pending abort. The table
+takes one pending abort per cycle, round robin among the sources and ahead of
+all other work, when every cancel output and the release and completion
+outputs have room for whatever the abort may write. From the second cycle of
+silent mode it needs no room. An event for the tag and generation already
+pending merges with it. An event for another tag or generation that finds its
+source's abort still pending is dropped, and the pending abort is kept. The
+dropped action raises LOST_ACTION in the cycle the event reaches its pending
+register, which for a done report is the cycle after the report is taken, so
+CSTS.CFS is set at most 9 cycles after that report.
+
+The room in those outputs is not seen at the ports. Of two error reports of
+one engine, the second can therefore lose its action or not while a cancel,
+release or completion output is busy. The abort of the first report has been
+taken once all of those outputs have been idle (valid low) for 2*NUM_DMA+5
+cycles in a row after it, and a second report taken after that loses nothing.
 
 Watchdogs are off while their timeout register is 0. The queue watchdog
 sweeps the SQs one per cycle. Its count for an SQ runs only while the SQ has

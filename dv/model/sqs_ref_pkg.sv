@@ -41,6 +41,7 @@ package sqs_ref_pkg;
   parameter int PORT_DONE0 = NUM_DE;
   parameter int PORT_CPL = 2 * NUM_DE;
   parameter int NUM_PORTS = 2 * NUM_DE + 1;
+  parameter int LOST_CFS_CYCLES = 9;
 
   // one request seen at a main-lane port, or an abort raised inside the block
   class sqs_ref_op;
@@ -790,6 +791,7 @@ package sqs_ref_pkg;
     bit fatal_seen;
     bit fatal_maybe;
     longint fatal_maybe_cycle;
+    longint lost_cycle;
     int err_pend_tag[NUM_DE];
     int err_pend_gen[NUM_DE];
     int outputs_idle;
@@ -911,6 +913,7 @@ package sqs_ref_pkg;
       fatal_seen = 0;
       fatal_maybe = 0;
       fatal_maybe_cycle = -1000;
+      lost_cycle = -1000;
       foreach (err_pend_tag[d]) err_pend_tag[d] = -1;
       outputs_idle = 0;
       flr_drop_cycle = -1000;
@@ -1476,6 +1479,11 @@ package sqs_ref_pkg;
       note($sformatf("controller-fatal event possible: %s", why));
     endfunction
 
+    // a lost action sets CSTS.CFS within LOST_CFS_CYCLES of its report or never
+    function bit lost_possible();
+      return now - lost_cycle <= LOST_CFS_CYCLES;
+    endfunction
+
     function void tap_event(int e, int id, int cls);
       int s = sev(cls);
       event_cycles.push_back(now);
@@ -1655,7 +1663,7 @@ package sqs_ref_pkg;
         if (open_cmds[s].covered) high++;
         else if (open_cmds[s].owes_abort_cqe()) high++;
       end
-      if (silent || seq_on || shn_silent || fatal_maybe) high += 1 << 30;
+      if (silent || seq_on || shn_silent || fatal_maybe || lost_possible()) high += 1 << 30;
       if (longint'(seen) < abort_known || longint'(seen) > high)
         error($sformatf("ABORT_CNT reads %0d, expected %0d to %0d", seen, abort_known, high));
     endfunction
@@ -1885,11 +1893,14 @@ package sqs_ref_pkg;
 
       // An engine's error abort waits while an output it may write has no room, and a second
       // error report of that engine for another tag or generation then loses an action. The
-      // model does not see the buffers, so it allows the fatal event until the first abort
-      // has certainly been taken. Reports that the table drops make an abort too.
+      // model does not see the buffers, so until the first abort has certainly been taken a
+      // second report may or may not be fatal. Reports that the table drops make an abort too.
       if (err && sev(EV_DONE_ERR) == SEV_COMMAND) begin
-        if (err_pend_tag[d] >= 0 && (err_pend_tag[d] != tag || err_pend_gen[d] != gen))
-          maybe_fatal("LOST_ACTION");
+        if (err_pend_tag[d] >= 0 && (err_pend_tag[d] != tag || err_pend_gen[d] != gen)) begin
+          lost_cycle = now;
+          fatal_maybe_cycle = now;
+          note($sformatf("LOST_ACTION possible on engine %0d", d));
+        end
         err_pend_tag[d] = tag;
         err_pend_gen[d] = gen;
         outputs_idle = 0;
@@ -2273,7 +2284,8 @@ package sqs_ref_pkg;
       if (!lv.qctl_ready) qctl_stall++;
 
       // global fence
-      if (lv.gfence && !p.gfence && !(seq_on || shn != 0 || fatal_maybe || fatal_definite || qsc_overdue(lv)))
+      if (lv.gfence && !p.gfence &&
+          !(seq_on || shn != 0 || fatal_maybe || lost_possible() || fatal_definite || qsc_overdue(lv)))
         error("o_gfence rose with no shutdown, reset or fatal event");
       if (!lv.gfence && p.gfence && !(en_pending || ready || flr_racing()))
         error("o_gfence fell although the controller was not enabled");
@@ -2308,8 +2320,10 @@ package sqs_ref_pkg;
 
       // fatal
       if (lv.cfs && !p.cfs) begin
-        if (!(fatal_definite || fatal_maybe || seq_on || qsc_overdue(lv)))
+        if (!(fatal_definite || fatal_maybe || lost_possible() || seq_on || qsc_overdue(lv)))
           error("CSTS.CFS set with no controller-fatal cause");
+        if (lost_possible())
+          note($sformatf("CSTS.CFS %0d cycles after a report that may lose an action", now - lost_cycle));
         fatal_seen = 1;
         if (!seq_on) abandon_engine_resets(1);
         if (!seq_on) start_silent("CSTS.CFS");
@@ -2353,8 +2367,8 @@ package sqs_ref_pkg;
       for (int e = 0; e < NUM_ENG; e++) begin
         if (lv.qsc_req[e] && !p.qsc_req[e]) begin
           qsc_rise[e] = now;
-          if (!(seq_on || shn_silent || fatal_maybe || fatal_definite || fatal_seen ||
-                engine_reset_asked(e)))
+          if (!(seq_on || shn_silent || fatal_maybe || lost_possible() || fatal_definite ||
+                fatal_seen || engine_reset_asked(e)))
             error($sformatf("quiesce request to engine %0d with no reason", e));
         end
         if (lv.erst_req[e] && !p.erst_req[e]) check_erst(e, lv, p);
@@ -2364,7 +2378,7 @@ package sqs_ref_pkg;
       if (seq_on) track_stages(lv);
       for (int d = 0; d < NUM_DE; d++)
       if (lv.desc_taken[d] && lv.qsc_req[d+1] && p.qsc_req[d+1] && !seq_on && !shn_silent &&
-          !fatal_seen && !fatal_maybe)
+          !fatal_seen && !fatal_maybe && !lost_possible())
         error($sformatf("descriptor taken on port %0d while its engine is held for a reset", d));
       if (seq_on && stage_ok(4) && lv.qsc_req == 0 && lv.erst_req == 0 && !seq_end_pending) begin
         seq_end_pending = 1;

@@ -219,9 +219,6 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
 - `sqs_dmq` indexes its busy-report registers past their end when NUM_DMA is
   not a power of two (synthesis warns at 3). The shipped sizes 1, 4 and 8 are
   not affected.
-- The reference model cannot see the table's output buffers. After two error
-  reports of one engine meet while those outputs are busy, it accepts a
-  controller-fatal event for the rest of the run.
 - The fatal fence latency is measured with one error at a time, at the default
   sizes only, and the table's insert and unlink rate on one queue with every
   output ready.
