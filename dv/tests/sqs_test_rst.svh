@@ -12,8 +12,11 @@ class sqs_test_rst extends sqs_test;
     num_cqs = num_queues;
   endfunction
 
-  // the offers start in the first cycle of i_rst_n high and hold until taken, and the
-  // APB setup phase follows one cycle later
+  // The offers start in the first cycle of i_rst_n high and hold until taken, and the
+  // APB setup phase follows one cycle later. The test takes the inputs from the models
+  // and gives them back between clock edges, and idles them at the edge where the models
+  // stop, so the edges do not depend on the order in which a simulator resumes processes
+  // at an edge, and nothing the models offered is taken twice.
   task offer_after_reset();
     bit taken_hreg;
     bit taken_ins;
@@ -27,9 +30,9 @@ class sqs_test_rst extends sqs_test;
     int zero[NUM_DROP];
     int expected[NUM_DROP];
 
-    while (env.fw.queue.size() > 0) begin
-      @(posedge vif.i_clk);
-    end
+    do begin
+      @(negedge vif.i_clk);
+    end while (env.fw.queue.size() > 0 || env.fw.state != 0);
     env.manual = 1'b1;
     @(posedge vif.i_clk);
     vif.i_rst_n <= 1'b0;
@@ -153,6 +156,7 @@ class sqs_test_rst extends sqs_test;
 
     env.drive_idle();
     env.reset_models();
+    @(negedge vif.i_clk);
     env.manual = 1'b0;
     env.wait_cycles(2);
     expected = '{default: 0};

@@ -222,9 +222,6 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
 - The fatal fence latency is measured with one error at a time, at the default
   sizes only, and the table's insert and unlink rate on one queue with every
   output ready.
-- The top-level test `eru_rst_n` stops its models one clock edge before it
-  idles the inputs, a pattern that made another test fail in Verilator. It
-  passes in both simulators today only by event order.
 - The specification does not say what an APB access does that spans
   `i_rst_n`. Such an access trips the assertion `a_addr_stable`.
 - CI takes about 34 minutes on 8 cores, beyond the half hour aimed at.
