@@ -94,10 +94,19 @@ o_apb_pslverr       out   1    error, valid with pready
 o_fw_irq            out   1    level, ``IRQ_STATUS & IRQ_ENABLE`` not zero
 =================== ===== ==== ===============================================
 
-``o_apb_pready`` is low while ``i_rst_n`` is low and in the first cycle after.
-An access whose setup phase falls in that cycle completes in the following
-cycle as usual. A write with a strobe other than 4'hf is ignored and answered
-with PSLVERR.
+An access takes effect at the clock edge that samples PSEL, PENABLE and
+PREADY high, and only if that edge also samples ``i_rst_n`` high. A write with
+a strobe other than 4'hf is ignored and answered with PSLVERR.
+
+``o_apb_pready`` is low after every edge that samples ``i_rst_n`` low and
+after the first edge that samples it high. An access that an edge sampling
+``i_rst_n`` low meets before it has taken effect is abandoned, and has no
+effect even when PREADY is high at that edge. The reset clears the address
+taken in its setup phase, so the access cannot be resumed. The master may hold
+the abandoned access phase while PREADY is low, and in the cycle after the
+first edge that samples ``i_rst_n`` high it must drop PSEL or start a new
+access with its setup phase. An access whose setup phase falls in that cycle
+completes in the following cycle as usual.
 
 Host registers and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -445,11 +445,26 @@ module sqs_csr
   assign unused_apb        = ^{i_apb_pprot, i_apb_paddr[1:0]};
 
 `ifndef SYNTHESIS
+  // an access cut by reset is abandoned, so the address check starts again at the
+  // first setup phase after it
+  logic setup_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      setup_seen_r <= 1'b0;
+    end else if (i_apb_psel && !i_apb_penable) begin
+      setup_seen_r <= 1'b1;
+    end
+  end
+
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_apb_pready ##1 !o_apb_pready);
   a_addr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_apb_psel && i_apb_penable |-> i_apb_paddr[11:2] == word_r);
+      i_apb_psel && i_apb_penable && setup_seen_r |-> i_apb_paddr[11:2] == word_r);
+  a_setup_after_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_apb_psel && i_apb_penable && o_apb_pready |-> setup_seen_r);
   a_error_with_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apb_pslverr |-> o_apb_pready);
   a_done_no_overflow :

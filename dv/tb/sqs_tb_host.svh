@@ -214,9 +214,14 @@ class sqs_fw;
     state = APB_IDLE;
   endfunction
 
-  // requests survive i_rst_n, because an access in reset just waits for pready
+  // an access that i_rst_n cuts is abandoned, and its request starts again with a new
+  // setup phase once the block is out of reset
   function void sample(longint cycle);
     now = cycle;
+    if (vif.i_rst_n !== 1'b1) begin
+      state = APB_IDLE;
+      return;
+    end
     if (state == APB_ACCESS && vif.o_apb_pready) begin
       sqs_req req = queue.pop_front();
       req.rdata = vif.o_apb_prdata;
@@ -227,7 +232,10 @@ class sqs_fw;
   endfunction
 
   function void drive();
-    if (state == APB_SETUP) begin
+    if (vif.i_rst_n !== 1'b1) begin
+      vif.i_apb_psel <= 1'b0;
+      vif.i_apb_penable <= 1'b0;
+    end else if (state == APB_SETUP) begin
       state = APB_ACCESS;
       vif.i_apb_penable <= 1'b1;
     end else if (state == APB_IDLE && queue.size() > 0) begin

@@ -519,6 +519,137 @@ class sqs_test_register_queues extends sqs_test_register_base;
   endtask
 endclass
 
+// APB accesses cut by i_rst_n, each followed by accesses from the first cycle after it
+class sqs_test_register_reset_cut extends sqs_test_register_base;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  function void check_no_ready(string when);
+    check(vif.o_apb_pready === 1'b0, $sformatf("pready high %s", when));
+  endfunction
+
+  // A write to SHN_TIMEOUT is cut at its setup or its access phase. A master that is not
+  // reset holds the access phase through the reset, one that is drops it. Either starts a
+  // read in the cycle after the first edge that samples i_rst_n high.
+  task cut_write(bit at_access, bit hold, int low_cycles);
+    bit [31:0] rdata;
+    bit err;
+
+    // the inputs go idle at the edge where the models stop, chosen between edges
+    do begin
+      @(negedge vif.i_clk);
+    end while (env.fw.queue.size() > 0 || env.fw.state != 0);
+    env.manual = 1'b1;
+    @(posedge vif.i_clk);
+    env.drive_idle();
+
+    // setup phase, then the edge that first samples i_rst_n low
+    vif.i_apb_psel <= 1'b1;
+    vif.i_apb_penable <= 1'b0;
+    vif.i_apb_pwrite <= 1'b1;
+    vif.i_apb_paddr <= sqs_fw::REG_SHN_TIMEOUT;
+    vif.i_apb_pwdata <= 32'h0000_0123;
+    vif.i_apb_pstrb <= 4'hf;
+    vif.i_apb_pprot <= 3'b000;
+    if (at_access) begin
+      @(posedge vif.i_clk);
+      vif.i_apb_penable <= 1'b1;
+    end
+    vif.i_rst_n <= 1'b0;
+    @(posedge vif.i_clk);
+    if (hold) begin
+      vif.i_apb_penable <= 1'b1;
+    end else begin
+      vif.i_apb_psel <= 1'b0;
+      vif.i_apb_penable <= 1'b0;
+    end
+    for (int i = 1; i < low_cycles; i++) begin
+      @(posedge vif.i_clk);
+      check_no_ready("while i_rst_n is low");
+    end
+    vif.i_rst_n <= 1'b1;
+    @(posedge vif.i_clk);
+    check_no_ready("while i_rst_n is low");
+
+    // a read with its setup phase in the cycle after the first edge that samples i_rst_n high
+    vif.i_apb_psel <= 1'b1;
+    vif.i_apb_penable <= 1'b0;
+    vif.i_apb_pwrite <= 1'b0;
+    vif.i_apb_paddr <= sqs_fw::REG_SHN_TIMEOUT;
+    vif.i_apb_pstrb <= 4'h0;
+    @(posedge vif.i_clk);
+    check_no_ready("in the cycle after i_rst_n rose");
+    vif.i_apb_penable <= 1'b1;
+    @(posedge vif.i_clk);
+    check(vif.o_apb_pready === 1'b1, "read right after reset took a wait state");
+    check(vif.o_apb_prdata === 32'h0001_0000 && vif.o_apb_pslverr === 1'b0, $sformatf(
+          "SHN_TIMEOUT reads 0x%08h after a write cut by reset (at_access %0b hold %0b)",
+          vif.o_apb_prdata, at_access, hold));
+
+    // and a write and a read back to back
+    raw_access(1'b1, sqs_fw::REG_CMD_ARG1, 32'h0000_4321, 4'hf, rdata, err);
+    check(!err, "write after the cut access answered with PSLVERR");
+    raw_access(1'b0, sqs_fw::REG_CMD_ARG1, 32'h0, 4'h0, rdata, err);
+    check(!err && rdata == 32'h0000_4321, $sformatf("CMD_ARG1 reads 0x%08h after reset", rdata));
+    env.drive_idle();
+    env.reset_models();
+    @(negedge vif.i_clk);
+    env.manual = 1'b0;
+    env.wait_cycles(2);
+  endtask
+
+  // The firmware model's own read is cut at its access phase, and it starts the read
+  // again once the block is out of reset.
+  task cut_firmware_read(int low_cycles);
+    sqs_req req = env.fw.post(1'b0, sqs_fw::REG_SEVERITY, 32'h0);
+    do begin
+      @(negedge vif.i_clk);
+    end while (!(env.fw.state == sqs_fw::APB_SETUP && env.fw.queue[0] == req));
+    @(posedge vif.i_clk);
+    vif.i_rst_n <= 1'b0;
+    repeat (low_cycles) @(posedge vif.i_clk);
+    vif.i_rst_n <= 1'b1;
+    repeat (3) @(posedge vif.i_clk);
+    @(negedge vif.i_clk);
+    check(req.done, "read cut by reset not done two cycles after the first edge with i_rst_n high");
+    check(req.rdata == 32'h001f_02f5 && !req.err, $sformatf(
+          "SEVERITY reads 0x%08h after its read was cut by reset", req.rdata));
+  endtask
+
+  task restart();
+    ctrl_resets = 0;
+    foreach (queue_live[q]) begin
+      queue_live[q] = 1'b0;
+    end
+    bring_up(1'b0);
+    create_queues();
+  endtask
+
+  virtual task body();
+    start();
+    env.apply_reset();
+    for (int at_access = 0; at_access < 2; at_access++) begin
+      for (int hold = 0; hold < 2; hold++) begin
+        cut_write(at_access, hold, rng.range(1, 5));
+      end
+    end
+
+    // the same from under traffic, and a firmware read cut on its way
+    restart();
+    traffic(3000);
+    env.fetch.generate_on = 1'b0;
+    cut_write(1'b1, 1'b1, rng.range(1, 5));
+    restart();
+    traffic(2000);
+    env.fetch.generate_on = 1'b0;
+    cut_firmware_read(rng.range(1, 5));
+    restart();
+    traffic(2000);
+    env.drain();
+  endtask
+endclass
+
 function automatic sqs_test create_registers_test(string name);
   case (name)
     "register_map": begin
@@ -535,6 +666,10 @@ function automatic sqs_test create_registers_test(string name);
     end
     "register_queues": begin
       sqs_test_register_queues test = new(name);
+      return test;
+    end
+    "register_reset_cut": begin
+      sqs_test_register_reset_cut test = new(name);
       return test;
     end
     default: return null;

@@ -222,8 +222,6 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
 - The fatal fence latency is measured with one error at a time, at the default
   sizes only, and the table's insert and unlink rate on one queue with every
   output ready.
-- The specification does not say what an APB access does that spans
-  `i_rst_n`. Such an access trips the assertion `a_addr_stable`.
 - CI takes about 34 minutes on 8 cores, beyond the half hour aimed at.
   `make coverage` alone takes 20 minutes, 14 of them to compile the
   Verilator build at 4,096 tags, 128 queues and 8 engines per direction.
