@@ -216,6 +216,13 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
 - The specification leaves open the result of a RESET_ENGINE pushed while a
   controller reset sequence runs, and of one taken in the cycle a normal
   shutdown starts; the tests accept any result there.
+- The specification leaves open whether the second of two error reports of one
+  engine loses its action while a cancel, release or completion output is
+  busy, because the room in those outputs is not seen at the ports. The tests
+  accept either outcome in the 9 cycles in which its fatal event is due.
+- After 17 tap events within 64 cycles the reference model accepts a
+  controller-fatal event until the next controller reset. No rule of the
+  specification calls for it, and the error tests pass at seed 1 without it.
 - `sqs_dmq` indexes its busy-report registers past their end when NUM_DMA is
   not a power of two (synthesis warns at 3). The shipped sizes 1, 4 and 8 are
   not affected.
