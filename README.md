@@ -208,17 +208,16 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
 
 ## Known issues
 
-- The reference model cannot see the table's output buffers. After two error
-  reports of one engine meet while those outputs are busy, it accepts a
-  controller-fatal event for the rest of the run.
+- The specification leaves open whether the second of two error reports of one
+  engine loses its action while a cancel, release or completion output is
+  busy, because the room in those outputs is not seen at the ports. The tests
+  accept either outcome in the 9 cycles in which its fatal event is due.
+- After 17 tap events within 64 cycles the reference model accepts a
+  controller-fatal event until the next controller reset. No rule of the
+  specification calls for it, and the error tests pass at seed 1 without it.
 - The fatal fence latency is measured with one error at a time, at the default
   sizes only, and the table's insert and unlink rate on one queue with every
   output ready.
-- The top-level test `eru_rst_n` stops its models one clock edge before it
-  idles the inputs, a pattern that made another test fail in Verilator. It
-  passes in both simulators today only by event order.
-- The specification does not say what an APB access does that spans
-  `i_rst_n`. Such an access trips the assertion `a_addr_stable`.
 - CI takes about 34 minutes on 8 cores, beyond the half hour aimed at.
   `make coverage` alone takes 20 minutes, 14 of them to compile the
   Verilator build at 4,096 tags, 128 queues and 8 engines per direction.
