@@ -128,7 +128,9 @@ def draw(args):
                     break
             else:
                 continue
-            rows.append({"id": f"m{len(rows) + 1:02d}", "unit": args.unit, "file": path, "line": number,
+            # a removed row leaves a gap, so number on from the highest id
+            number_next = max((int(row["id"][1:]) for row in rows), default=0) + 1
+            rows.append({"id": f"m{number_next:02d}", "unit": args.unit, "file": path, "line": number,
                          "kind": kind, "old": old.strip(), "new": new.strip(), "test": args.test})
             count += 1
             added += 1
