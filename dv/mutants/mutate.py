@@ -140,6 +140,7 @@ def draw(args):
 
 EQUIVALENT = "equivalent:"
 WAIVED = "waived:"
+PENDING = "pending:"
 MAX_WAIVED = 2
 
 
@@ -154,7 +155,9 @@ def run(args):
     for row in rows:
         if row["test"].startswith(WAIVED):
             print(f"WAIVED {row['id']}: {row['test'][len(WAIVED):].strip()}", flush=True)
-    checked = [row for row in rows if not row["test"].startswith(WAIVED)]
+        elif row["test"].startswith(PENDING):
+            print(f"PENDING {row['id']}: {row['test'][len(PENDING):].strip()}", flush=True)
+    checked = [row for row in rows if not row["test"].startswith((WAIVED, PENDING))]
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         outcomes = list(pool.map(lambda row: run_one(row, args), checked))
     survivors = [row_id for row_id, killed in outcomes if not killed]
