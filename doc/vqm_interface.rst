@@ -70,7 +70,8 @@ with PSLVERR and changes nothing:
 
 * the function is not quiet (range, minimum and cap);
 * the range ends past ``NUM_PQ``, overlaps another function's range, or is a
-  VF range with base 0 (a VF range of count 0 is always accepted);
+  VF range with base 0 (a VF range of count 0 is accepted with any base and
+  reads back with base 0);
 * the PF range has a base other than 0;
 * a minimum would make the sum of every minimum exceed ``NUM_TAGS``, or is
   above the function's cap, or a cap is below the function's minimum or above
@@ -287,8 +288,8 @@ doorbell path takes one write per cycle and checks each write in this order:
 
 1. A doorbell of a function that does not accept doorbells is dropped and
    counted (DB_DROP). The PF accepts doorbells while Squaresail-ERU's
-   controller state is READY or SHN_WAIT, a VF while its state is READY or
-   SHN_WAIT. This includes every function under reset.
+   controller state of the cycle before is READY or SHN_WAIT, a VF while its
+   state is READY or SHN_WAIT. This includes every function under reset.
 2. ``y`` not below the function's count, or a queue that does not exist:
    Invalid Doorbell Register.
 3. A value above the queue's zero-based size: Invalid Doorbell Write Value.
@@ -306,12 +307,14 @@ the CQ's head, returns ``dist(h, x)`` credits to the CQ and sends the CQ and
 its new head on ``o_cqh_*``. The doorbell path waits while ``o_cqh_valid`` is
 waiting.
 
-A queue exists from the cycle its create is passed to Squaresail-ERU (the
-``o_hcmd`` handshake) until its delete is done (the ``i_hdone`` handshake), and
-its pointers are 0 at its creation. The PF's admin SQ and CQ (PQ 0) exist
-from the cycle Squaresail-ERU's controller state becomes READY from ENABLING,
-with the sizes ``i_adm_sq_size`` and ``i_adm_cq_size``, until the state leaves
-READY, SHN_WAIT and SHN_DONE or ``i_q_clear`` pulses.
+A queue exists from the cycle after its create is passed to Squaresail-ERU
+(the ``o_hcmd`` handshake) until the cycle after its delete is done (the
+``i_hdone`` handshake), and its pointers are 0 in its first cycle. A doorbell
+checked in that first cycle is checked against the new queue. The PF's admin
+SQ and CQ (PQ 0) exist from the cycle after Squaresail-ERU's controller state
+becomes READY from ENABLING, with the sizes ``i_adm_sq_size`` and
+``i_adm_cq_size``, until the state leaves READY, SHN_WAIT and SHN_DONE or
+``i_q_clear`` pulses.
 
 Writes are applied in order. Each write is checked against the effect of every
 earlier write, completion and create, so two doorbells of one queue on
@@ -455,7 +458,9 @@ Then:
 5. wait until no CQ of the VF exists.
 
 The teardowns of several VFs run at once and share one command per cycle,
-round robin over the VFs with a command to send. Only after step 5 does the
+round robin over the VFs with a command to send. A delete that does not end
+the queue (a refused DELETE_CQ, a FLUSHED result) is sent again once every
+command of the VF is done. Only after step 5 does the
 end state take effect, with its CSTS levels and FLR acknowledge. If a teardown
 runs with nothing to delete, its end state takes effect at the earliest in the
 cycle after it started.
@@ -471,7 +476,10 @@ VF taken offline         FAILED
 fatal event              FAILED
 ======================== ===================================================
 
-A trigger that arrives while a teardown runs does not restart it, but it
+CC.EN and CC.SHN act as levels: a VF in READY with SHN 01 enters SHN_WAIT,
+also when SHN was written before or with EN, and CC.EN 1 in FLR_DONE starts an
+enable once the FLR request falls. A trigger that arrives while a teardown
+runs does not restart it, but it
 changes the end state if it ranks higher: FLR, then CC.EN falling, then
 fatal and offline, then shutdown. In FLR_DONE the acknowledge stays high until
 the request falls, and the VF then enters DISABLED. CC.EN falling in FAILED,
@@ -480,12 +488,12 @@ runs the teardown to DISABLED (with nothing to delete in FAILED it takes one
 cycle). A trigger in ENABLING waits for the enable's outstanding command, then
 runs the teardown.
 
-Normal shutdown. CC.SHN written 01 in READY enters SHN_WAIT. Fetch grants stop
-for the VF, doorbells are still taken. When the VF's in-flight count is 0 and
+Normal shutdown. CC.SHN at 01 in READY enters SHN_WAIT. Fetch grants stop for
+the VF, doorbells are still taken. When the VF's in-flight count is 0 and
 ``i_cq_busy`` is clear for every CQ of its range, or ``SHN_TIMEOUT`` cycles
-after SHN_WAIT was entered, the teardown runs and ends in SHN_DONE. CC.SHN
-written 10 in READY or SHN_WAIT runs the teardown at once. Any other SHN write
-changes nothing.
+after SHN_WAIT was entered, the teardown runs and ends in SHN_DONE. CC.SHN at
+10 in READY or SHN_WAIT runs the teardown at once. SHN 00 or 11 starts
+nothing, and a shutdown in progress or complete is not undone by it.
 
 Fatal events. A function event taken on ``i_fevt`` makes the owner of its PQ
 fatal if it is a VF. An event on the event stream that is not contained, of
@@ -504,7 +512,8 @@ stops every function's fetch through ``i_gfence``.
 
 The PF's own controller is that of Squaresail-ERU. The PF is granted fetch
 while the controller state is READY, accepts doorbells as above, and takes
-firmware commands while the state is READY.
+firmware commands while the state is READY. Each of these follows the
+controller state one cycle late.
 
 Queue commands
 --------------
@@ -539,17 +548,20 @@ queue clear leaves in the path of a teardown or enable it has ended. A command
 already offered on ``o_hcmd`` stays offered until it is taken.
 
 The queue table follows the commands: a create makes its queue exist with its
-size (and for an SQ its bound CQ) at the handshake, and a create that ends
-other than OK removes it again. A delete marks its queue as dying at the
-handshake, and its done removes the queue, except a DELETE_CQ refused by
-Squaresail-ERU, which leaves the CQ as it was. A done with result FLUSHED
-changes nothing, and ``i_q_clear`` removes every queue.
+size (and for an SQ its bound CQ) from the cycle after the handshake, and a
+create that ends other than OK removes it again. A delete marks its queue as
+dying at the handshake, and its done removes the queue, except a DELETE_CQ
+refused by Squaresail-ERU, which leaves the CQ as it was. A done with result
+FLUSHED changes nothing, and ``i_q_clear`` removes every queue. A create of a
+queue that exists, a delete of a queue that does not exist or is dying, and
+any command passed while Squaresail-ERU's controller state is RESETTING leave
+the table as it is, and so do their dones.
 
 Registers
 ---------
 
-APB4 with 32-bit data. Every access ends with PREADY after one or more wait
-cycles. A read of an unmapped address returns 0 with PSLVERR, and a write to an
+APB4 with 32-bit data. An access ends in its first access cycle, except a
+write to the function table, which waits a few cycles for its checks. A read of an unmapped address returns 0 with PSLVERR, and a write to an
 unmapped or read-only address is ignored with PSLVERR. A read of a write-only
 register returns 0.
 
@@ -589,7 +601,8 @@ offset  name          type fields
 ======= ============= ==== ==================================================
 
 Fields wider than the configuration needs read their upper bits as 0. RC
-counters are 32 bits, saturate, and clear on a write of any value.
+counters are 32 bits, saturate, and clear on a write of any value. An event in
+the cycle of the clearing write is not counted.
 
 Function table
 ~~~~~~~~~~~~~~
@@ -628,9 +641,9 @@ in one cycle
 firmware create for a VF and that VF's FLR       created before the FLR is
                                                  taken: the teardown deletes
                                                  it; after: REFUSED
-firmware delete and teardown delete of one SQ    both reach Squaresail-ERU in
-                                                 order, the second finds the SQ
-                                                 deleted
+firmware delete and teardown delete of one SQ    the teardown waits for the
+                                                 firmware delete, then finds
+                                                 the SQ gone
 grant and the start of a function reset in one   reset first, no new grant;
 cycle                                            a grant already offered on
                                                  ``o_fetch`` stays offered

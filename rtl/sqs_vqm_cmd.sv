@@ -405,24 +405,26 @@ module sqs_vqm_cmd
       hcmd_valid_r <= 1'b0;
       last_fw_r    <= 1'b0;
     end else begin
+      if (fwq_take || eng_take) begin
+        last_fw_r <= fwq_take;
+      end
       if ((fwq_take || eng_take) && ctrl_ok_r) begin
         hcmd_valid_r <= 1'b1;
-        last_fw_r    <= fwq_take;
-      end else if (fwq_take || eng_take) begin
-        last_fw_r <= fwq_take;
       end else if (hcmd_fire) begin
         hcmd_valid_r <= 1'b0;
       end
     end
   end
 
+  // only a command that is sent loads the offer, since a locally flushed one
+  // may be taken in the cycle the offer before it is taken
   always_ff @(posedge i_clk) begin
-    if (eng_take) begin
+    if (eng_take && ctrl_ok_r) begin
       hcmd_r <= '{op: eng_head.op, pq: eng_head.pq, cq: eng_head.cq, size: eng_head.size};
-    end else if (fwq_take) begin
+    end else if (fwq_take && ctrl_ok_r) begin
       hcmd_r <= '{op: fwq_r.op, pq: fwq_r.pq, cq: fwq_r.cq, size: fwq_r.size};
     end
-    if (fwq_take || eng_take) begin
+    if ((fwq_take || eng_take) && ctrl_ok_r) begin
       hcmd_ticket_r <= tkt_free;
     end
   end

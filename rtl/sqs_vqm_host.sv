@@ -144,6 +144,7 @@ module sqs_vqm_host
   logic     [ DIST_W-1:0]                 cq_entries;
   logic     [ DIST_W-1:0]                 dist_head_value;
   logic     [ DIST_W-1:0]                 dist_head_tail;
+  logic                                   cq_new;
   logic     [  PTR_W-1:0]                 cur_head;
   logic     [  PTR_W-1:0]                 cur_tail;
 
@@ -224,9 +225,11 @@ module sqs_vqm_host
   assign chk_value = trn_data_r[PTR_W-1:0];
   assign chk_db = trn_go && (trn_kind_r == HW_SQ_DB || trn_kind_r == HW_CQ_DB);
   assign chk_drop = !i_fn_db_ok[trn_fn_r];
+  // a CQ created in the check cycle is checked with its new pointers of 0
+  assign cq_new = i_cq_create_valid && i_cq_create_pq == trn_pq_r;
   assign head_forward = head_write_r && head_write_pq_r == trn_pq_r;
-  assign cur_head = head_forward ? head_write_value_r : cq_head_r[trn_pq_r];
-  assign cur_tail = i_cq_tail[trn_pq_r];
+  assign cur_head = cq_new ? '0 : head_forward ? head_write_value_r : cq_head_r[trn_pq_r];
+  assign cur_tail = cq_new ? '0 : i_cq_tail[trn_pq_r];
   assign cq_entries = DIST_W'(i_cq_size[trn_pq_r]) + DIST_W'(1);
   assign dist_head_value = (chk_value >= cur_head) ? DIST_W'(chk_value - cur_head)
       : DIST_W'(chk_value) + cq_entries - DIST_W'(cur_head);
@@ -255,13 +258,12 @@ module sqs_vqm_host
 
   // A CQ head is written to the table in the cycle after its check, which
   // keeps the check off the write enables of every head. The next check takes
-  // the pending head by forwarding, and a create of the CQ in the check cycle
-  // cancels the write, as the create came later.
+  // the pending head by forwarding.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_write_r <= 1'b0;
     end else begin
-      head_write_r <= chk_cq_write && !(i_cq_create_valid && i_cq_create_pq == trn_pq_r);
+      head_write_r <= chk_cq_write;
     end
   end
 
@@ -275,10 +277,10 @@ module sqs_vqm_host
       sq_tail_r <= '0;
       cq_head_r <= '0;
     end else begin
-      if (chk_sq_write) sq_tail_r[trn_pq_r] <= chk_value;
-      if (head_write_r) cq_head_r[head_write_pq_r] <= head_write_value_r;
       if (i_sq_create_valid) sq_tail_r[i_sq_create_pq] <= '0;
       if (i_cq_create_valid) cq_head_r[i_cq_create_pq] <= '0;
+      if (chk_sq_write) sq_tail_r[trn_pq_r] <= chk_value;
+      if (head_write_r) cq_head_r[head_write_pq_r] <= head_write_value_r;
     end
   end
 

@@ -129,8 +129,8 @@ module sqs_vqm_map
     end
   end
 
-  assign range_ok = new_end <= PQS && overlap == '0
-      && (is_vf ? (new_count == '0 || new_base != '0) : new_base == '0);
+  assign range_ok = (is_vf && new_count == '0)
+      || (new_end <= PQS && overlap == '0 && (is_vf ? new_base != '0 : new_base == '0));
 
   assign min_sum_nxt = min_sum_r - SUM_W'(min_r[req_fn_r]) + SUM_W'(req_value[SLOT_W-1:0]);
   assign min_ok = req_value <= TAGS && req_value <= cur_cap && 32'(min_sum_nxt) <= TAGS;
@@ -172,7 +172,7 @@ module sqs_vqm_map
             end
           end
           CFG_RANGE: begin
-            base_r[req_fn_r]  <= new_base[PQ_W-1:0];
+            base_r[req_fn_r]  <= (new_count == '0) ? '0 : new_base[PQ_W-1:0];
             count_r[req_fn_r] <= new_count[PQ_CNT_W-1:0];
           end
           CFG_MIN: begin
