@@ -624,10 +624,11 @@ package sqs_ref_pkg;
     bit must_flush;
     longint abandoned_at;
     int abandon_slack;
+    bit hw;
 
     function string name();
-      return $sformatf("firmware command ticket %0d op %0d sqid %0d cqid %0d cid 0x%0h engine %0d",
-                       ticket, op, sqid, cqid, cid, engine);
+      return $sformatf("%s command ticket %0d op %0d sqid %0d cqid %0d cid 0x%0h engine %0d",
+                       hw ? "hardware" : "firmware", ticket, op, sqid, cqid, cid, engine);
     endfunction
 
     function bit allows(int result);
@@ -679,7 +680,35 @@ package sqs_ref_pkg;
     logic [NUM_DE-1:0] cancel_valid;
     bit rel_valid;
     bit cqe_valid;
+    logic [3:0] ctrl_state;
+    bit q_clear;
+    logic [NUM_Q-1:0] cq_busy;
+    bit hcmd_ready;
+    bit fevt_valid;
+    bit fevt_ready;
+    int fevt_qid;
   } sqs_ref_levels_t;
+
+  // a log entry as the event stream shows it
+  typedef struct {
+    int cls;
+    int sev;
+    bit func;
+    int src;
+    bit qid_valid;
+    int qid;
+    bit tag_valid;
+    int tag;
+    longint cycle;
+  } sqs_ref_evs_t;
+
+  // a contained tap event, until the stream shows it
+  typedef struct {
+    int cls;
+    int src;
+    int qid;
+    longint cycle;
+  } sqs_ref_fn_t;
 
   class sqs_ref_model;
     longint now;
@@ -816,6 +845,27 @@ package sqs_ref_pkg;
     longint id_closed[NUM_ENG][int];
     longint event_cycles[$];
 
+    // queue manager ports
+    logic [NUM_Q-1:0] contain_mask;
+    int hw_held;
+    longint cq_zero_since[NUM_Q];
+    longint qclear_from;
+    longint qclear_to;
+    bit qclear_seen;
+    longint qclear_at;
+    longint seq_end_at;
+    bit fevt_pend[NUM_Q];
+    longint fevt_pend_at[NUM_Q];
+    bit fevt_may[NUM_Q];
+    longint fevt_last_event[NUM_Q];
+    longint fevt_offer_at;
+    int fevt_offer_qid;
+    sqs_ref_fn_t fn_events[$];
+    longint evs_count;
+    sqs_ref_evs_t log_copy[LOG_DEPTH];
+    sqs_ref_evs_t log_prior[LOG_DEPTH];
+    bit log_known[LOG_DEPTH];
+
     function new();
       reset_block();
     endfunction
@@ -936,6 +986,25 @@ package sqs_ref_pkg;
         id_closed[e].delete();
       end
       event_cycles.delete();
+      contain_mask = '0;
+      hw_held = 0;
+      foreach (cq_zero_since[q]) cq_zero_since[q] = -1000;
+      qclear_from = -1;
+      qclear_to = -1;
+      qclear_seen = 0;
+      qclear_at = -1000;
+      seq_end_at = -1000;
+      foreach (fevt_pend[q]) begin
+        fevt_pend[q] = 0;
+        fevt_pend_at[q] = -1000;
+        fevt_may[q] = 0;
+        fevt_last_event[q] = -1000;
+      end
+      fevt_offer_at = -1;
+      fevt_offer_qid = -1;
+      fn_events.delete();
+      evs_count = 0;
+      foreach (log_known[i]) log_known[i] = 0;
     endfunction
 
     // helpers
@@ -1041,6 +1110,78 @@ package sqs_ref_pkg;
       note($sformatf("pushed %s", f.name()));
     endfunction
 
+    // a hardware command, at its handshake; it starts in the order taken, and one taken
+    // during a reset sequence ends FLUSHED at once
+    function void push_hw(int op, int ticket, int sqid, int cqid);
+      sqs_ref_fw f = new();
+      f.hw = 1;
+      f.op = op;
+      f.ticket = ticket;
+      f.sqid = sqid;
+      f.cqid = cqid;
+      f.cycle = now;
+      if (hw_held >= 8) error($sformatf("%s taken with 8 hardware commands held", f.name()));
+      hw_held++;
+      if (seq_on && now > seq_cycle + seq_slack) begin
+        f.started = 1;
+        f.results.push_back(RES_FLUSHED);
+        fw_run.push_back(f);
+        note($sformatf("taken in a reset sequence: %s", f.name()));
+        return;
+      end
+      if (seq_on) f.any_result = 1;
+      fw_q.push_back(f);
+      if (op == OP_DELETE_SQ && sqid != 0 && sqid <= NUM_IOQ)
+        f.doom = add_doom(DOOM_DELETE, sqid, 0, CAUSE_SQ_DELETED, f);
+      note($sformatf("taken %s", f.name()));
+    endfunction
+
+    // teardown slots the model still counts as busy
+    function int slots_busy();
+      int n = 0;
+      foreach (fw_run[i])
+      if (!fw_run[i].ended && (fw_run[i].teardown || fw_run[i].op == OP_ABORT)) n++;
+      foreach (dooms[i]) if (dooms[i].active && dooms[i].kind == DOOM_FAULT) n++;
+      return n;
+    endfunction
+
+    // Start the commands of fw_q up to index k. A firmware command leaves its FIFO some
+    // cycles after its push, or later when it waits for a slot, so for a hardware
+    // command only the firmware commands that must have left before it are started
+    // first; the others stay in place.
+    function void take_through(int k, int trig_op = -1, int trig_result = -1);
+      sqs_ref_fw target = fw_q[k];
+      int stop = k;
+      sqs_ref_fw picked[$];
+      if (!target.hw) begin
+        for (int i = 0; i <= k; i++) begin
+          sqs_ref_fw f = fw_q.pop_front();
+          if (i == k) exec(f, trig_op, trig_result);
+          else exec(f, -1, -1);
+        end
+        return;
+      end
+      for (int i = 0; i < k; i++) begin
+        sqs_ref_fw f = fw_q[i];
+        if (f.hw) continue;
+        if (f.cycle + 4 > target.cycle ||
+            f.op inside {OP_DELETE_SQ, OP_ABORT} && slots_busy() >= 4) begin
+          stop = i;
+          break;
+        end
+      end
+      for (int i = 0; i < stop; i++) exec(fw_q.pop_front(), -1, -1);
+      k -= stop;
+      for (int i = 0; i <= k; i++) begin
+        if (fw_q[i].hw) picked.push_back(fw_q[i]);
+      end
+      for (int i = k; i >= 0; i--) if (fw_q[i].hw) fw_q.delete(i);
+      foreach (picked[i]) begin
+        if (picked[i] == target) exec(picked[i], trig_op, trig_result);
+        else exec(picked[i], -1, -1);
+      end
+    endfunction
+
     function sqs_ref_doom add_doom(doom_kind_e kind, int sqid, int cid, cause_e cause, sqs_ref_fw fw);
       sqs_ref_doom d = new();
       d.kind = kind;
@@ -1124,6 +1265,11 @@ package sqs_ref_pkg;
         f.async = 1;
         if (f.doom != null) retire_doom(f.doom);
         fw_run.push_back(f);
+        return;
+      end
+      if (f.hw && !(f.op inside {OP_CREATE_SQ, OP_CREATE_CQ, OP_DELETE_SQ, OP_DELETE_CQ})) begin
+        f.results.push_back(RES_INVALID);
+        fw_wait.push_back(f);
         return;
       end
       case (f.op)
@@ -1231,13 +1377,21 @@ package sqs_ref_pkg;
 
     function void finish_fw(sqs_ref_fw f, int result, int qid);
       f.ended = 1;
+      if (f.hw) begin
+        if (!f.allows(result))
+          error($sformatf("%s ended with result %0d, expected one of %p", f.name(), result, f.results));
+        if (f.any_result || !(f.op inside {OP_CREATE_SQ, OP_CREATE_CQ, OP_DELETE_SQ, OP_DELETE_CQ})) begin
+          prune();
+          return;
+        end
+      end
       if (f.op == OP_RESET_ENGINE && f.must_flush && result != RES_FLUSHED)
         error($sformatf("%s ended with result %0d, but a %s took over from it in cycle %0d", f.name(),
                         result, f.abandoned_at == seq_cycle ? "controller reset" :
                         "shutdown or fatal state", f.abandoned_at));
-      if (!f.allows(result))
+      if (!f.hw && !f.allows(result))
         error($sformatf("%s ended with result %0d, expected one of %p", f.name(), result, f.results));
-      if (f.op == OP_RESET_ENGINE) reset_engines.delete(f.ticket);
+      if (f.op == OP_RESET_ENGINE && !f.hw) reset_engines.delete(f.ticket);
       if (f.any_result) return;
       if (f.op inside {OP_CREATE_SQ, OP_DELETE_SQ, OP_ABORT} && qid != f.sqid)
         error($sformatf("%s: done entry carries QID %0d", f.name(), qid));
@@ -1265,7 +1419,12 @@ package sqs_ref_pkg;
           end
         end
         OP_DELETE_CQ: begin
-          if (result == RES_OK) cq_state[f.cqid] = Q_DELETED;
+          if (result == RES_OK) begin
+            cq_state[f.cqid] = Q_DELETED;
+            if (cq_count[f.cqid] > 0)
+              error($sformatf("%s ended OK with %0d completions of the CQ unwritten", f.name(),
+                              cq_count[f.cqid]));
+          end
         end
         OP_ABORT: begin
           if (f.doom != null) begin
@@ -1294,12 +1453,19 @@ package sqs_ref_pkg;
       prune();
     endfunction
 
-    function void done_entry(int ticket, int op, int result, int qid);
+    function void done_entry(int ticket, int op, int result, int qid, bit hw = 0);
       bit pushed = 0;
-      note($sformatf("done entry ticket %0d op %0d result %0d qid %0d", ticket, op, result, qid));
+      int first = -1;
+      note($sformatf("%s done entry ticket %0d op %0d result %0d qid %0d", hw ? "hardware" : "firmware",
+                     ticket, op, result, qid));
       // a QUEUE_FAULT that firmware pushed itself ends with its own ticket
-      foreach (fw_wait[i]) if (fw_wait[i].ticket == ticket && fw_wait[i].op == op) pushed = 1;
-      foreach (fw_q[i]) if (fw_q[i].ticket == ticket && fw_q[i].op == op) pushed = 1;
+      foreach (fw_wait[i]) if (fw_wait[i].hw == hw && fw_wait[i].ticket == ticket && fw_wait[i].op == op) pushed = 1;
+      foreach (fw_q[i]) if (fw_q[i].hw == hw && fw_q[i].ticket == ticket && fw_q[i].op == op) pushed = 1;
+      foreach (fw_run[i]) if (fw_run[i].hw == hw && fw_run[i].ticket == ticket && fw_run[i].op == op) pushed = 1;
+      if (op == OP_QUEUE_FAULT && !pushed && hw) begin
+        error($sformatf("queue fault done entry for QID %0d on o_hdone", qid));
+        return;
+      end
       if (op == OP_QUEUE_FAULT && !pushed) begin
         sqs_ref_doom td = (qid <= NUM_IOQ) ? teardown_of(qid) : null;
         if (td != null && td.kind == DOOM_FAULT) end_teardown(td, "queue fault done");
@@ -1308,19 +1474,21 @@ package sqs_ref_pkg;
         return;
       end
       for (int pass = 0; pass < 2; pass++) begin
+        first = -1;
+        foreach (fw_wait[i]) if (first < 0 && fw_wait[i].hw == hw) first = i;
         foreach (fw_wait[i]) begin
-          if (fw_wait[i].ticket == ticket && fw_wait[i].op == op) begin
+          if (fw_wait[i].hw == hw && fw_wait[i].ticket == ticket && fw_wait[i].op == op) begin
             sqs_ref_fw f = fw_wait[i];
-            if (i != 0 && !f.any_result && !fw_wait[0].any_result)
+            if (i != first && !f.any_result && !fw_wait[first].any_result)
               error($sformatf("done entry for ticket %0d came before that of ticket %0d", ticket,
-                              fw_wait[0].ticket));
+                              fw_wait[first].ticket));
             fw_wait.delete(i);
             finish_fw(f, result, qid);
             return;
           end
         end
         foreach (fw_run[i]) begin
-          if (fw_run[i].ticket == ticket && fw_run[i].op == op) begin
+          if (fw_run[i].hw == hw && fw_run[i].ticket == ticket && fw_run[i].op == op) begin
             sqs_ref_fw f = fw_run[i];
             fw_run.delete(i);
             finish_fw(f, result, qid);
@@ -1328,12 +1496,10 @@ package sqs_ref_pkg;
           end
         end
         if (pass == 0) begin
-          while (fw_q.size() > 0) begin
-            sqs_ref_fw f = fw_q.pop_front();
-            bit own = f.ticket == ticket && f.op == op;
-            exec(f, -1, own ? result : -1);
-            if (own) break;
-          end
+          int own = -1;
+          foreach (fw_q[i]) if (own < 0 && fw_q[i].hw == hw && fw_q[i].ticket == ticket && fw_q[i].op == op) own = i;
+          if (own >= 0) take_through(own, -1, result);
+          else if (!hw) while (fw_q.size() > 0) exec(fw_q.pop_front(), -1, -1);
         end
       end
       error($sformatf("done entry ticket %0d op %0d result %0d matches no command", ticket, op,
@@ -1367,13 +1533,14 @@ package sqs_ref_pkg;
           end
         end
         if (pass == 0) begin
-          while (fw_q.size() > 0) begin
-            sqs_ref_fw f = fw_q.pop_front();
-            bit own = (op == QCTL_ENABLE && f.op == OP_CREATE_SQ && f.sqid == qid) ||
-                (op == QCTL_FENCE && f.op == OP_DELETE_SQ && f.sqid == qid);
-            exec(f, own ? op : -1, -1);
-            if (own) break;
-          end
+          int own = -1;
+          foreach (fw_q[i])
+          if (own < 0 && ((op == QCTL_ENABLE && fw_q[i].op == OP_CREATE_SQ && fw_q[i].sqid == qid) ||
+                          (op == QCTL_FENCE && fw_q[i].op == OP_DELETE_SQ && fw_q[i].sqid == qid)) &&
+              (!fw_q[i].hw || !fw_q[i].any_result))
+            own = i;
+          if (own >= 0) take_through(own, op, -1);
+          else while (fw_q.size() > 0) exec(fw_q.pop_front(), -1, -1);
         end
       end
       if (op == QCTL_FENCE && qid <= NUM_IOQ && sq_fault_maybe[qid]) begin
@@ -1482,6 +1649,11 @@ package sqs_ref_pkg;
       while (event_cycles.size() > 0 && event_cycles[0] < now - 64) void'(event_cycles.pop_front());
       if (event_cycles.size() > 16) maybe_fatal("event storm");
       if (s == SEV_LOG) return;
+      if (e inside {ENG_CQP, ENG_MSIX} && cls inside {EV_SLVERR, EV_DECERR} && s inside {SEV_COMMAND, SEV_QUEUE}
+          && id >= 1 && id <= NUM_IOQ && contain_mask[id]) begin
+        contained(e, id, cls);
+        return;
+      end
       if (e >= ENG_RD0 && e < ENG_CQP) begin
         if (s >= SEV_QUEUE) raise_fatal($sformatf("tap error on engine %0d", e));
         return;
@@ -1522,9 +1694,11 @@ package sqs_ref_pkg;
         end
         if (a == 12'h018) begin
           if (slverr) begin
-            if (fw_q.size() + fw_wait.size() + fw_run.size() < 8)
-              error($sformatf("CMD push refused with %0d commands outstanding", fw_q.size() +
-                              fw_wait.size() + fw_run.size()));
+            int held = 0;
+            foreach (fw_q[i]) if (!fw_q[i].hw) held++;
+            foreach (fw_wait[i]) if (!fw_wait[i].hw) held++;
+            foreach (fw_run[i]) if (!fw_run[i].hw) held++;
+            if (held < 8) error($sformatf("CMD push refused with %0d commands outstanding", held));
           end else push_fw(int'(wdata[3:0]), int'(wdata[15:8]));
           return;
         end
@@ -1562,6 +1736,14 @@ package sqs_ref_pkg;
           logic [4:0] prev = {last.nssro, last.shst, last.cfs, last.rdy};
           if (rdata[4:0] != low && rdata[4:0] != prev)
             error($sformatf("STATUS reads 0x%02h, CSTS ports show 0x%02h", rdata[4:0], low));
+          if (rdata[11:8] !== lv.ctrl_state)
+            error($sformatf("STATUS reads controller state %0d, o_ctrl_state shows %0d", rdata[11:8],
+                            lv.ctrl_state));
+        end
+        12'h140: begin
+          if (rdata[6:0] != 7'(evs_count))
+            error($sformatf("LOG_WPTR reads %0d, the event stream has shown %0d entries (modulo 128)",
+                            rdata[6:0], evs_count % 128));
         end
         12'h010: expect_reg("CMD_ARG0", rdata, cmd_arg0);
         12'h014: expect_reg("CMD_ARG1", rdata, cmd_arg1);
@@ -1577,8 +1759,169 @@ package sqs_ref_pkg;
           if (a >= 12'h040 && a <= 12'h05c)
             expect_reg("CAUSE_STATUS", rdata, {16'h0, cause_status[(a-12'h040)>>2]});
           if (a >= 12'h100 && a <= 12'h11c) check_drop_count((a - 12'h100) >> 2, rdata);
+          if (a >= 12'h400 && a <= 12'h5fc && a[2]) check_log_entry((a - 12'h400) >> 3, rdata);
         end
       endcase
+    endfunction
+
+    // the high word of a log entry against the stream entry that wrote its index
+    function bit log_matches(sqs_ref_evs_t e, logic [31:0] high);
+      if (int'(high[3:0]) != e.cls || int'(high[5:4]) != e.sev || int'(high[10:6]) != e.src) return 0;
+      if (e.qid_valid) return high[11] && int'(high[23:12]) == e.qid;
+      if (e.tag_valid) return !high[11] && int'(high[23:12]) == e.tag;
+      return !(high[11] && int'(high[23:12]) <= NUM_IOQ);
+    endfunction
+
+    function void check_log_entry(int index, logic [31:0] high);
+      sqs_ref_evs_t e = log_copy[index];
+      if (!log_known[index]) return;
+      if (log_matches(e, high)) return;
+      if (e.cycle == now && log_matches(log_prior[index], high)) return;
+      error($sformatf("LOG entry %0d high word 0x%08h, the event stream showed class %0d severity %0d source %0d qid %0b/%0d tag %0b/%0d",
+                      index, high, e.cls, e.sev, e.src, e.qid_valid, e.qid, e.tag_valid, e.tag));
+    endfunction
+
+    // queue manager ports
+
+    function void hdone(int ticket, int op, int result, int qid);
+      if (hw_held > 0) hw_held--;
+      done_entry(ticket, op, result, qid, 1);
+    endfunction
+
+    function void cq_fall(int cqid);
+      if (cqid > NUM_IOQ || cq_count[cqid] == 0) return;
+      cq_count[cqid]--;
+      if (cq_count[cqid] == 0) cq_zero_since[cqid] = now;
+    endfunction
+
+    function void cqe_drop(int cqid);
+      note($sformatf("completion drop CQ %0d, count %0d", cqid, cqid <= NUM_IOQ ? cq_count[cqid] : -1));
+      cq_fall(cqid);
+    endfunction
+
+    function void clear_cq_counts(longint since);
+      for (int q = 0; q < NUM_Q; q++) begin
+        if (cq_count[q] > 0 || cq_zero_since[q] < since) cq_zero_since[q] = since;
+        cq_count[q] = 0;
+      end
+    endfunction
+
+    function void check_cq_busy(sqs_ref_levels_t lv);
+      for (int q = 0; q < NUM_Q; q++) begin
+        if (cq_count[q] > 0 && !lv.cq_busy[q] && !near(qclear_at, 3))
+          error($sformatf("o_cq_busy[%0d] low with %0d completions unwritten", q, cq_count[q]));
+        if (cq_count[q] == 0 && lv.cq_busy[q] && now >= cq_zero_since[q] + 2)
+          error($sformatf("o_cq_busy[%0d] high %0d cycles after its count reached 0", q,
+                          now - cq_zero_since[q]));
+      end
+    endfunction
+
+    // o_q_clear pulses once per controller reset sequence, in the cycle after it starts
+    function void check_q_clear(sqs_ref_levels_t lv);
+      if (lv.q_clear) begin
+        if (qclear_from < 0 || qclear_seen || now < qclear_from || now > qclear_to)
+          error($sformatf("o_q_clear high with no controller reset starting (sequence of cycle %0d)",
+                          seq_on ? seq_cycle : -1));
+        qclear_seen = 1;
+        qclear_at = now;
+        clear_cq_counts(now + 2);
+        for (int q = 0; q < NUM_Q; q++) begin
+          fevt_pend[q] = 0;
+          fevt_may[q] = 0;
+        end
+      end else if (qclear_from >= 0 && !qclear_seen && now >= qclear_to) begin
+        error($sformatf("no o_q_clear pulse for the controller reset of cycle %0d", seq_cycle));
+        qclear_seen = 1;
+      end
+    endfunction
+
+    function void check_ctrl_state(sqs_ref_levels_t lv);
+      if (seq_on && !seq_end_pending && now > seq_cycle + seq_slack + 1 && lv.ctrl_state != CST_RESETTING)
+        error($sformatf("o_ctrl_state %0d during a controller reset", lv.ctrl_state));
+      if (!seq_on && !near(seq_end_at, 3) && lv.ctrl_state == CST_RESETTING)
+        error("o_ctrl_state RESETTING with no controller reset running");
+      if (lv.ctrl_state == CST_READY && !lv.rdy && !last.rdy)
+        error("o_ctrl_state READY with CSTS.RDY low");
+      if (lv.ctrl_state == CST_FATAL && !lv.cfs && !last.cfs)
+        error("o_ctrl_state FATAL with CSTS.CFS low");
+      if (lv.ctrl_state > CST_FATAL) error($sformatf("o_ctrl_state %0d is no state", lv.ctrl_state));
+    endfunction
+
+    // a contained tap event: queue severity, no action, a function event for its QID
+    function void contained(int e, int id, int cls);
+      sqs_ref_fn_t fn;
+      fn.cls = cls;
+      fn.src = e;
+      fn.qid = id;
+      fn.cycle = now;
+      fn_events.push_back(fn);
+      while (fn_events.size() > 0 && fn_events[0].cycle < now - 512) void'(fn_events.pop_front());
+      fevt_last_event[id] = now;
+      if (seq_on || near(qclear_at, 2)) fevt_may[id] = 1;
+      else if (!fevt_pend[id]) begin
+        fevt_pend[id] = 1;
+        fevt_pend_at[id] = now;
+      end
+      note($sformatf("contained event class %0d engine %0d QID %0d", cls, e, id));
+    endfunction
+
+    function void fevt(sqs_ref_levels_t lv);
+      int q = lv.fevt_qid;
+      longint offered;
+      if (lv.fevt_valid && (fevt_offer_at < 0 || fevt_offer_qid != q)) begin
+        fevt_offer_at = now;
+        fevt_offer_qid = q;
+      end
+      if (!(lv.fevt_valid && lv.fevt_ready)) return;
+      offered = fevt_offer_at;
+      fevt_offer_at = -1;
+      if (q > NUM_IOQ || q == 0) begin
+        error($sformatf("function event for QID %0d", q));
+        return;
+      end
+      for (int p = 1; p < q; p++)
+      if (fevt_pend[p] && fevt_pend_at[p] + 4 < offered)
+        error($sformatf("function event for QID %0d offered while QID %0d was pending", q, p));
+      if (fevt_pend[q]) begin
+        fevt_pend[q] = 0;
+        if (fevt_last_event[q] != fevt_pend_at[q] && now - fevt_last_event[q] <= 4) fevt_may[q] = 1;
+      end else if (fevt_may[q]) fevt_may[q] = 0;
+      else if (now - fevt_last_event[q] > 4)
+        error($sformatf("function event for QID %0d with none pending", q));
+    endfunction
+
+    function void fevt_level(sqs_ref_levels_t lv, sqs_ref_levels_t p);
+      if (p.fevt_valid && !p.fevt_ready && !lv.fevt_valid && !seq_on && !near(seq_end_at, 2) &&
+          !near(qclear_at, 2))
+        error($sformatf("o_fevt_valid fell without a transfer (QID %0d)", p.fevt_qid));
+    endfunction
+
+    // one entry of the event stream
+    function void evs(sqs_ref_evs_t e);
+      int index = int'(evs_count % LOG_DEPTH);
+      log_prior[index] = log_copy[index];
+      log_copy[index] = e;
+      log_known[index] = 1;
+      evs_count++;
+      if (!e.qid_valid && e.qid != 0) error($sformatf("o_evs_qid %0d without its valid", e.qid));
+      if (!e.tag_valid && e.tag != 0) error($sformatf("o_evs_tag %0d without its valid", e.tag));
+      if (e.qid_valid && e.qid > NUM_IOQ) error($sformatf("o_evs_qid %0d above NUM_IOQ", e.qid));
+      if (e.tag_valid && !(e.cls inside {EV_DONE_ERR, EV_PROTO_DONE, EV_PROTO_BIND} ||
+                           e.cls inside {EV_SLVERR, EV_DECERR} && e.src >= ENG_RD0 && e.src < ENG_CQP))
+        error($sformatf("o_evs_tag_valid for class %0d from source %0d", e.cls, e.src));
+      if (e.cls inside {EV_DONE_ERR, EV_PROTO_DONE, EV_PROTO_BIND} && !e.tag_valid)
+        error($sformatf("event stream entry of class %0d without its tag", e.cls));
+      if (!e.func) return;
+      if (e.sev != SEV_QUEUE || !e.qid_valid || e.tag_valid)
+        error($sformatf("function event on the stream with severity %0d, qid %0b/%0d, tag valid %0b",
+                        e.sev, e.qid_valid, e.qid, e.tag_valid));
+      foreach (fn_events[i])
+      if (fn_events[i].cls == e.cls && fn_events[i].src == e.src && fn_events[i].qid == e.qid) begin
+        fn_events.delete(i);
+        return;
+      end
+      error($sformatf("function event on the stream (class %0d source %0d QID %0d) that no contained event explains",
+                      e.cls, e.src, e.qid));
     endfunction
 
     function void expect_reg(string name, logic [31:0] seen, logic [31:0] expected);
@@ -2169,6 +2512,9 @@ package sqs_ref_pkg;
       seq_on = 1;
       seq_cycle = now;
       seq_slack = flr ? 3 : 1;
+      qclear_from = now + 1;
+      qclear_to = flr ? now + 4 : now + 1;
+      qclear_seen = 0;
       seq_released = 0;
       seq_end_pending = 0;
       foreach (stage_done[i]) stage_done[i] = 0;
@@ -2218,7 +2564,12 @@ package sqs_ref_pkg;
         end
         settle_port(p);
       end
-      for (int q = 0; q < NUM_Q; q++) cq_count[q] = 0;
+      clear_cq_counts(now);
+      for (int q = 0; q < NUM_Q; q++) begin
+        fevt_pend[q] = 0;
+        fevt_may[q] = 0;
+      end
+      seq_end_at = now;
       if (seq_nssr) cc = 0;
       if (seq_flr) begin
         cc = 0;
@@ -2266,6 +2617,12 @@ package sqs_ref_pkg;
         last_valid = 1;
       end
       p = last;
+
+      check_q_clear(lv);
+      check_cq_busy(lv);
+      check_ctrl_state(lv);
+      fevt_level(lv, p);
+      if (lv.hcmd_ready && hw_held >= 8) error("o_hcmd_ready high with 8 hardware commands held");
 
       if (lv.gack != p.gack) gf_change = now;
       if (lv.gfence != p.gfence) gf_change = now;
@@ -2406,10 +2763,10 @@ package sqs_ref_pkg;
       for (int d = 0; d < NUM_DE; d++) begin
         sqs_ref_fw cmds[$];
         foreach (fw_run[i])
-        if (fw_run[i].op == OP_RESET_ENGINE && fw_run[i].engine == d && !fw_run[i].ended)
+        if (fw_run[i].op == OP_RESET_ENGINE && !fw_run[i].hw && fw_run[i].engine == d && !fw_run[i].ended)
           cmds.push_back(fw_run[i]);
         foreach (fw_q[i])
-        if (fw_q[i].op == OP_RESET_ENGINE && fw_q[i].engine == d && !fw_q[i].ended)
+        if (fw_q[i].op == OP_RESET_ENGINE && !fw_q[i].hw && fw_q[i].engine == d && !fw_q[i].ended)
           cmds.push_back(fw_q[i]);
         foreach (cmds[i]) begin
           if (i == 0 && erst_settled[d+1] >= cmds[i].cycle) continue;
@@ -2625,7 +2982,7 @@ package sqs_ref_pkg;
 
     function void tap_b(int e, int id, logic [1:0] resp);
       close_id(e, id);
-      if (e == ENG_CQP && id <= NUM_IOQ && cq_count[id] > 0) cq_count[id]--;
+      if (e == ENG_CQP) cq_fall(id);
       if (resp[1]) tap_event(e, id, resp == 2'b11 ? EV_DECERR : EV_SLVERR);
     endfunction
 
@@ -2726,6 +3083,10 @@ package sqs_ref_pkg;
       if (!qctl_exp[i].optional)
         error($sformatf("queue-control %s for QID %0d never sent",
                         qctl_exp[i].op == QCTL_ENABLE ? "ENABLE" : "FENCE", qctl_exp[i].qid));
+      foreach (fw_q[i]) if (fw_q[i].hw) error($sformatf("%s never ended", fw_q[i].name()));
+      foreach (fw_wait[i]) if (fw_wait[i].hw) error($sformatf("%s never ended", fw_wait[i].name()));
+      foreach (fw_run[i]) if (fw_run[i].hw) error($sformatf("%s never ended", fw_run[i].name()));
+      foreach (fevt_pend[q]) if (fevt_pend[q]) error($sformatf("function event for QID %0d never delivered", q));
     endfunction
 
     // queries for tests

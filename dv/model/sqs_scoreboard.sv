@@ -57,12 +57,15 @@ package sqs_sb_pkg;
       cycles_out_of_reset++;
       lv = levels();
       firmware(lv);
+      model.contain_mask = vif.i_contain_mask;
       taps();
+      if (vif.i_cqe_drop_valid === 1'b1) model.cqe_drop(int'(vif.i_cqe_drop_cqid));
       requests(lv);
       answers();
 
       // The outputs seen here were set at the last edge, so they are checked before a host
       // write or parity flag of this edge can start a controller reset or a fatal event.
+      model.fevt(lv);
       model.levels(lv);
       host(lv);
       model.tick(lv);
@@ -116,6 +119,13 @@ package sqs_sb_pkg;
       lv.cancel_valid = vif.o_cancel_valid;
       lv.rel_valid = vif.o_rel_valid;
       lv.cqe_valid = vif.o_cqe_valid;
+      lv.ctrl_state = vif.o_ctrl_state;
+      lv.q_clear = vif.o_q_clear;
+      lv.cq_busy = vif.o_cq_busy;
+      lv.hcmd_ready = vif.o_hcmd_ready;
+      lv.fevt_valid = vif.o_fevt_valid;
+      lv.fevt_ready = vif.i_fevt_ready;
+      lv.fevt_qid = int'(vif.o_fevt_qid);
       return lv;
     endfunction
 
@@ -194,6 +204,25 @@ package sqs_sb_pkg;
         if (cqe_status_seen.exists(int'(vif.o_cqe_status))) cqe_status_seen[int'(vif.o_cqe_status)]++;
         else cqe_status_seen[int'(vif.o_cqe_status)] = 1;
         model.cqe(int'(vif.o_cqe_cqid), sqid, int'(vif.o_cqe_cid), vif.o_cqe_status);
+      end
+      if (vif.i_hcmd_valid && vif.o_hcmd_ready)
+        model.push_hw(int'(vif.i_hcmd_op), int'(vif.i_hcmd_ticket), int'(vif.i_hcmd_sqid),
+                      int'(vif.i_hcmd_cqid));
+      if (vif.o_hdone_valid && vif.i_hdone_ready)
+        model.hdone(int'(vif.o_hdone_ticket), int'(vif.o_hdone_op), int'(vif.o_hdone_result),
+                    int'(vif.o_hdone_qid));
+      if (vif.o_evs_valid) begin
+        sqs_ref_evs_t e;
+        e.cls = int'(vif.o_evs_class);
+        e.sev = int'(vif.o_evs_sev);
+        e.func = vif.o_evs_func;
+        e.src = int'(vif.o_evs_src);
+        e.qid_valid = vif.o_evs_qid_valid;
+        e.qid = int'(vif.o_evs_qid);
+        e.tag_valid = vif.o_evs_tag_valid;
+        e.tag = int'(vif.o_evs_tag);
+        e.cycle = model.now;
+        model.evs(e);
       end
     endfunction
 
