@@ -17,6 +17,7 @@ class sqs_env;
   sqs_data_engine engines[NUM_DE];
   sqs_cqp cqp;
   sqs_msix msix;
+  sqs_vqm vqm;
   sqs_pcie pcie;
   sqs_fw fw;
 
@@ -59,6 +60,10 @@ class sqs_env;
       engines[d] = new(vif, cfg, masters[d+1], d, cp, seed);
     end
     cqp = new(vif, cfg, masters[ENG_CQP], ledger, seed);
+    cqp.host = hosts[ENG_CQP];
+    vqm = new(vif, seed);
+    vqm.axi_check = axi_check;
+    vqm.ledger = ledger;
     msix = new(vif, cfg, masters[ENG_MSIX], seed);
     pcie = new(vif, seed);
     pcie.perf = perf;
@@ -93,6 +98,7 @@ class sqs_env;
     end
     cqp.reset();
     msix.reset();
+    vqm.reset();
     pcie.reset();
     ledger.clear();
     axi_check.reset();
@@ -126,6 +132,7 @@ class sqs_env;
     vif.i_tap_wready <= '0;
     vif.i_tap_bvalid <= '0;
     vif.i_tap_bready <= '0;
+    vif.i_cqe_drop_valid <= 1'b0;
   endfunction
 
   // every input at a known value before the first edge
@@ -226,6 +233,8 @@ class sqs_env;
       drive_idle();
       fw.sample(cycle);
       fw.drive();
+      vqm.sample(cycle);
+      vqm.drive();
       return;
     end
     in_reset = 1'b0;
@@ -245,6 +254,7 @@ class sqs_env;
     cp.sample(cycle);
     pcie.sample(cycle);
     fw.sample(cycle);
+    vqm.sample(cycle);
     if (vif.o_csts_rdy !== rdy) begin
       rdy = vif.o_csts_rdy;
       perf.note_rdy(rdy, cycle);
@@ -269,8 +279,10 @@ class sqs_env;
       hosts[(host_start + i) % NUM_ENG].drive();
     end
     host_start = (host_start + 1) % NUM_ENG;
+    cqp.drive_drops();
     pcie.drive();
     fw.drive();
+    vqm.drive();
   endfunction
 
   task run();

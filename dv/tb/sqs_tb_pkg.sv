@@ -15,6 +15,7 @@ package sqs_tb_pkg;
   `include "sqs_tb_cqp.svh"
   `include "sqs_tb_host.svh"
   `include "sqs_tb_check.svh"
+  `include "sqs_tb_vqm.svh"
   `include "sqs_tb_order.svh"
   `include "sqs_tb_env.svh"
 
