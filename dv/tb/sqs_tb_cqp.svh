@@ -154,6 +154,16 @@ class sqs_msix extends sqs_engine_base;
     port.finished.delete();
   endfunction
 
+  // one interrupt write with a chosen ID, as the next burst of the engine
+  function void write_to(int id);
+    sqs_burst burst = new();
+    burst.id = id;
+    burst.len = 0;
+    burst.write = 1'b1;
+    port.push(burst);
+    writes++;
+  endfunction
+
   function void drive();
     if (generate_on && running() && vif.o_csts_rdy && port.idle() && rng.permille(cfg.msix_permille)) begin
       sqs_burst burst = new();

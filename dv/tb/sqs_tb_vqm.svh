@@ -73,6 +73,8 @@ class sqs_vqm;
   evs_seen_t evs[$];
   longint q_clears[$];
   int fevt_dropped;
+  longint rst_high_at;
+  bit rst_high;
   bit fevt_was_valid;
   int fevt_was_qid;
 
@@ -117,7 +119,12 @@ class sqs_vqm;
       take_done();
     end
     if (vif.i_rst_n !== 1'b1) begin
+      rst_high = 0;
       return;
+    end
+    if (!rst_high) begin
+      rst_high = 1;
+      rst_high_at = now;
     end
     if (fevt_was_valid && !vif.o_fevt_valid) begin
       fevt_dropped++;

@@ -16,6 +16,7 @@ package sqs_directed_tests_pkg;
   `include "sqs_test_erst.svh"
   `include "sqs_test_review2.svh"
   `include "sqs_test_settle.svh"
+  `include "sqs_test_vqm.svh"
 
   function automatic sqs_test create_directed_test(string name);
     sqs_test test = create_teardown_test(name);
@@ -42,6 +43,9 @@ package sqs_directed_tests_pkg;
     end
     if (test == null) begin
       test = create_settle_test(name);
+    end
+    if (test == null) begin
+      test = create_vqm_test(name);
     end
     return test;
   endfunction
