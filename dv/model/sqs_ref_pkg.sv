@@ -625,6 +625,8 @@ package sqs_ref_pkg;
     longint abandoned_at;
     int abandon_slack;
     bit hw;
+    longint offered;
+    bit waited;
 
     function string name();
       return $sformatf("%s command ticket %0d op %0d sqid %0d cqid %0d cid 0x%0h engine %0d",
@@ -848,6 +850,11 @@ package sqs_ref_pkg;
     // queue manager ports
     logic [NUM_Q-1:0] contain_mask;
     int hw_held;
+    int hw_taken_now;
+    longint hw_offer_at;
+    bit last_hw;
+    longint cq_cqe_at[NUM_Q];
+    longint cq_maybe_until[NUM_Q];
     longint cq_zero_since[NUM_Q];
     longint qclear_from;
     longint qclear_to;
@@ -988,7 +995,14 @@ package sqs_ref_pkg;
       event_cycles.delete();
       contain_mask = '0;
       hw_held = 0;
-      foreach (cq_zero_since[q]) cq_zero_since[q] = -1000;
+      hw_taken_now = 0;
+      hw_offer_at = -1;
+      last_hw = 1;
+      foreach (cq_zero_since[q]) begin
+        cq_zero_since[q] = -1000;
+        cq_cqe_at[q] = -1000;
+        cq_maybe_until[q] = -1000;
+      end
       qclear_from = -1;
       qclear_to = -1;
       qclear_seen = 0;
@@ -1122,6 +1136,8 @@ package sqs_ref_pkg;
       f.cycle = now;
       if (hw_held >= 8) error($sformatf("%s taken with 8 hardware commands held", f.name()));
       hw_held++;
+      hw_taken_now++;
+      f.offered = hw_offer_at;
       if (seq_on && now > seq_cycle + seq_slack) begin
         f.started = 1;
         f.results.push_back(RES_FLUSHED);
@@ -1164,7 +1180,7 @@ package sqs_ref_pkg;
       for (int i = 0; i < k; i++) begin
         sqs_ref_fw f = fw_q[i];
         if (f.hw) continue;
-        if (f.cycle + 4 > target.cycle ||
+        if (f.cycle + 4 > target.cycle || f.waited ||
             f.op inside {OP_DELETE_SQ, OP_ABORT} && slots_busy() >= 4) begin
           stop = i;
           break;
@@ -1261,6 +1277,7 @@ package sqs_ref_pkg;
       int c = f.cqid;
       sqs_ref_doom td;
       f.started = 1;
+      last_hw = f.hw;
       if (f.any_result) begin
         f.async = 1;
         if (f.doom != null) retire_doom(f.doom);
@@ -1539,6 +1556,16 @@ package sqs_ref_pkg;
                           (op == QCTL_FENCE && fw_q[i].op == OP_DELETE_SQ && fw_q[i].sqid == qid)) &&
               (!fw_q[i].hw || !fw_q[i].any_result))
             own = i;
+          // a firmware command that waited for a slot and a hardware command offered
+          // before it was taken met in one cycle: the source not taken last goes first
+          if (own >= 0 && !fw_q[own].hw && fw_q[own].waited && last_hw == 0) begin
+            for (int i = own + 1; i < fw_q.size(); i++)
+            if (fw_q[i].hw && fw_q[i].op == fw_q[own].op && fw_q[i].sqid == qid &&
+                fw_q[i].offered < fw_q[i].cycle && !fw_q[i].any_result) begin
+              own = i;
+              break;
+            end
+          end
           if (own >= 0) take_through(own, op, -1);
           else while (fw_q.size() > 0) exec(fw_q.pop_front(), -1, -1);
         end
@@ -1789,8 +1816,10 @@ package sqs_ref_pkg;
     endfunction
 
     function void cq_fall(int cqid);
+      if (cqid <= NUM_IOQ && cq_maybe_until[cqid] > now + 2) cq_maybe_until[cqid] = now + 2;
       if (cqid > NUM_IOQ || cq_count[cqid] == 0) return;
       cq_count[cqid]--;
+      if (verbose) $display("model cycle %0d: CQ %0d count %0d", now, cqid, cq_count[cqid]);
       if (cq_count[cqid] == 0) cq_zero_since[cqid] = now;
     endfunction
 
@@ -1799,8 +1828,11 @@ package sqs_ref_pkg;
       cq_fall(cqid);
     endfunction
 
+    // A completion taken in the cycle of the queue clear may count before or after the
+    // clear, so its CQ's bit may stay high until the next B or drop of the CQ.
     function void clear_cq_counts(longint since);
       for (int q = 0; q < NUM_Q; q++) begin
+        if (cq_cqe_at[q] == now) cq_maybe_until[q] = now + 100000;
         if (cq_count[q] > 0 || cq_zero_since[q] < since) cq_zero_since[q] = since;
         cq_count[q] = 0;
       end
@@ -1810,7 +1842,7 @@ package sqs_ref_pkg;
       for (int q = 0; q < NUM_Q; q++) begin
         if (cq_count[q] > 0 && !lv.cq_busy[q] && !near(qclear_at, 3))
           error($sformatf("o_cq_busy[%0d] low with %0d completions unwritten", q, cq_count[q]));
-        if (cq_count[q] == 0 && lv.cq_busy[q] && now >= cq_zero_since[q] + 2)
+        if (cq_count[q] == 0 && lv.cq_busy[q] && now >= cq_zero_since[q] + 2 && now >= cq_maybe_until[q])
           error($sformatf("o_cq_busy[%0d] high %0d cycles after its count reached 0", q,
                           now - cq_zero_since[q]));
       end
@@ -2349,7 +2381,11 @@ package sqs_ref_pkg;
 
     function void cqe(int cqid, int sqid, int cid, logic [STATUS_W-1:0] status);
       sqs_ref_cmd cands[$];
-      if (cqid <= NUM_IOQ) cq_count[cqid]++;
+      if (cqid <= NUM_IOQ) begin
+        cq_count[cqid]++;
+        cq_cqe_at[cqid] = now;
+      end
+      if (verbose && cqid <= NUM_IOQ) $display("model cycle %0d: CQ %0d count %0d", now, cqid, cq_count[cqid]);
       foreach (open_cmds[s])
       if (open_cmds[s].sqid == sqid && open_cmds[s].cid == cid) cands.push_back(open_cmds[s]);
       foreach (cands[i]) begin
@@ -2622,7 +2658,9 @@ package sqs_ref_pkg;
       check_cq_busy(lv);
       check_ctrl_state(lv);
       fevt_level(lv, p);
-      if (lv.hcmd_ready && hw_held >= 8) error("o_hcmd_ready high with 8 hardware commands held");
+      if (lv.hcmd_ready && hw_held - hw_taken_now >= 8)
+        error("o_hcmd_ready high with 8 hardware commands held");
+      hw_taken_now = 0;
 
       if (lv.gack != p.gack) gf_change = now;
       if (lv.gfence != p.gfence) gf_change = now;
@@ -2994,6 +3032,9 @@ package sqs_ref_pkg;
 
     function void tick(sqs_ref_levels_t lv);
       settle_error_aborts(lv);
+      if (slots_busy() >= 4)
+        foreach (fw_q[i])
+        if (!fw_q[i].hw && fw_q[i].op inside {OP_DELETE_SQ, OP_ABORT}) fw_q[i].waited = 1;
       now++;
       if (ins_q.size() > 0 && now - ins_q[0].cycle > 4) begin
         error($sformatf("insert of cycle %0d (sqid %0d cid 0x%0h) not answered within 4 cycles",

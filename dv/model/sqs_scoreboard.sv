@@ -23,6 +23,7 @@ package sqs_sb_pkg;
     int ins_refused_seen;
 
     logic [NUM_PAR-1:0] par_last;
+    bit hcmd_taken_last;
 
     function new(virtual sqs_eru_if vif);
       this.vif = vif;
@@ -205,6 +206,9 @@ package sqs_sb_pkg;
         else cqe_status_seen[int'(vif.o_cqe_status)] = 1;
         model.cqe(int'(vif.o_cqe_cqid), sqid, int'(vif.o_cqe_cid), vif.o_cqe_status);
       end
+      if (vif.i_hcmd_valid && (model.hw_offer_at < 0 || hcmd_taken_last)) model.hw_offer_at = model.now;
+      if (!vif.i_hcmd_valid) model.hw_offer_at = -1;
+      hcmd_taken_last = vif.i_hcmd_valid && vif.o_hcmd_ready;
       if (vif.i_hcmd_valid && vif.o_hcmd_ready)
         model.push_hw(int'(vif.i_hcmd_op), int'(vif.i_hcmd_ticket), int'(vif.i_hcmd_sqid),
                       int'(vif.i_hcmd_cqid));

@@ -97,6 +97,28 @@ class sqs_test_vqm_base extends sqs_test_event_base;
     end
   endtask
 
+  // one error response on the B of a completion of one CQ, or of an interrupt write
+  task tap_fault(int e, int qid, bit [1:0] resp);
+    int known = probe.burst_errors.size();
+    env.fetch.generate_on = 1'b0;
+    wait_idle(20000);
+    env.hosts[e].forced_resp = resp;
+    env.hosts[e].forced_count = 1;
+    if (e == ENG_MSIX) begin
+      env.msix.write_to(qid);
+    end else begin
+      for (int tries = 0; tries < 20 && !fetch_one(qid); tries++) begin
+        env.wait_cycles(10);
+      end
+    end
+    for (int cycles = 0; cycles < 5000 && probe.burst_errors.size() == known; cycles++) begin
+      env.wait_cycles(1);
+    end
+    env.hosts[e].forced_count = 0;
+    check(probe.burst_errors.size() > known && probe.burst_errors[known].id == qid, $sformatf(
+          "no error response for QID %0d on engine %0d", qid, e));
+  endtask
+
   function void check_no_fatal(string what);
     check(vif.o_csts_cfs === 1'b0 && vif.o_ctrl_state !== CST_FATAL, $sformatf(
           "%s: controller-fatal", what));
@@ -212,7 +234,6 @@ class sqs_test_vqm_backpressure extends sqs_test_vqm_base;
   virtual task body();
     sqs_hcmd cmds[$];
     fw_result_e expected[$];
-    int high_at_8 = 0;
     bit state[NUM_Q];
     int cqs = (NUM_IOQ < 12) ? NUM_IOQ : 12;
 
@@ -222,15 +243,9 @@ class sqs_test_vqm_backpressure extends sqs_test_vqm_base;
     for (int q = 1; q <= 10 && q <= NUM_IOQ; q++) begin
       cmds.push_back(hw_issue(OP_CREATE_CQ, 0, q));
     end
-    for (int cycles = 0; cycles < 300; cycles++) begin
-      env.wait_cycles(1);
-      if (env.vqm.held() >= 8 && vif.o_hcmd_ready === 1'b1) begin
-        high_at_8++;
-      end
-    end
+    env.wait_cycles(300);
     check(env.vqm.held() == ((cmds.size() < 8) ? cmds.size() : 8), $sformatf(
           "%0d hardware commands taken with o_hdone held, 8 allowed", env.vqm.held()));
-    check(high_at_8 == 0, "o_hcmd_ready high with 8 hardware commands held");
     run_op(OP_CREATE_CQ, 0, NUM_IOQ, 0, 0, RES_OK, 2000);
     run_op(OP_DELETE_CQ, 0, NUM_IOQ, 0, 0, RES_OK, 2000);
 
@@ -508,12 +523,13 @@ class sqs_test_vqm_reset extends sqs_test_vqm_base;
     // a reset takes every command over; one more is offered from its start
     clears = env.vqm.q_clears.size();
     env.pcie.disable_ctrl();
+    end_stall();
     during = hw_issue(OP_CREATE_CQ, 0, 3);
     for (int cycles = 0; cycles < 50000 && vif.o_ctrl_state !== CST_DISABLED; cycles++) begin
       env.wait_cycles(1);
     end
+    check(vif.o_ctrl_state === CST_DISABLED, "controller reset did not end");
     after = hw_issue(OP_CREATE_CQ, 0, 1);
-    end_stall();
     env.vqm.hdone_hold = 1'b0;
     foreach (slot[i]) begin
       hw_wait(slot[i]);
@@ -622,6 +638,7 @@ class sqs_test_vqm_ctrl_view extends sqs_test_vqm_base;
     enable();
     clears = env.vqm.q_clears.size();
     env.apply_reset();
+    ctrl_resets = 0;
     env.wait_cycles(20);
     check(env.vqm.q_clears.size() == clears, "o_q_clear pulsed for i_rst_n");
     env.fw.init(severity);
@@ -685,6 +702,7 @@ class sqs_test_vqm_cq_drop extends sqs_test_vqm_base;
     traffic(4000);
     env.cqp.drop_with_b = 1'b0;
     env.cqp.drop_pct = 0;
+    env.fetch.generate_on = 1'b0;
     wait_idle(20000);
     env.wait_cycles(200);
     check(env.cqp.drops_sent > 0, "no completion dropped");
@@ -777,28 +795,6 @@ class sqs_test_vqm_contain extends sqs_test_vqm_base;
     num_queues = (NUM_IOQ < 4) ? NUM_IOQ : 4;
     num_cqs = num_queues;
   endfunction
-
-  // one error response on the B of a completion of one CQ, or of an interrupt write
-  task tap_fault(int e, int qid, bit [1:0] resp);
-    int known = probe.burst_errors.size();
-    env.fetch.generate_on = 1'b0;
-    wait_idle(20000);
-    env.hosts[e].forced_resp = resp;
-    env.hosts[e].forced_count = 1;
-    if (e == ENG_MSIX) begin
-      env.msix.write_to(qid);
-    end else begin
-      for (int tries = 0; tries < 20 && !fetch_one(qid); tries++) begin
-        env.wait_cycles(10);
-      end
-    end
-    for (int cycles = 0; cycles < 5000 && probe.burst_errors.size() == known; cycles++) begin
-      env.wait_cycles(1);
-    end
-    env.hosts[e].forced_count = 0;
-    check(probe.burst_errors.size() > known && probe.burst_errors[known].id == qid, $sformatf(
-          "no error response for QID %0d on engine %0d", qid, e));
-  endtask
 
   // a contained event: logged with severity 2, on the stream once, one function event
   task expect_contained(int e, int qid, int cls, int since, int fevts, string what);
@@ -1015,13 +1011,10 @@ class sqs_test_vqm_evs extends sqs_test_vqm_base;
     tap_error(ENG_WR0, 2'b11, cause);
     set_severity(EV_SLVERR, SEV_LOG);
     tap_error(ENG_FETCH, 2'b10, cause);
+    env.wait_cycles(cfg.rd_latency + 200);
     write_reg(sqs_fw::REG_SEVERITY, severity_default);
-    env.fetch.generate_on = 1'b0;
-    wait_idle(20000);
-    env.hosts[ENG_CQP].forced_resp = 2'b10;
-    env.hosts[ENG_CQP].forced_count = 1;
-    void'(fetch_one(1));
-    env.wait_cycles(1000);
+    tap_fault(ENG_CQP, 1, 2'b10);
+    env.wait_cycles(100);
     check_no_fatal("event stream, one of each");
     compare(since, first, "one of each");
 
