@@ -1819,7 +1819,7 @@ package sqs_ref_pkg;
       if (cqid <= NUM_IOQ && cq_maybe_until[cqid] > now + 2) cq_maybe_until[cqid] = now + 2;
       if (cqid > NUM_IOQ || cq_count[cqid] == 0) return;
       cq_count[cqid]--;
-      if (verbose) $display("model cycle %0d: CQ %0d count %0d", now, cqid, cq_count[cqid]);
+      note($sformatf("CQ %0d count %0d", cqid, cq_count[cqid]));
       if (cq_count[cqid] == 0) cq_zero_since[cqid] = now;
     endfunction
 
@@ -2385,7 +2385,7 @@ package sqs_ref_pkg;
         cq_count[cqid]++;
         cq_cqe_at[cqid] = now;
       end
-      if (verbose && cqid <= NUM_IOQ) $display("model cycle %0d: CQ %0d count %0d", now, cqid, cq_count[cqid]);
+      if (cqid <= NUM_IOQ) note($sformatf("CQ %0d count %0d", cqid, cq_count[cqid]));
       foreach (open_cmds[s])
       if (open_cmds[s].sqid == sqid && open_cmds[s].cid == cid) cands.push_back(open_cmds[s]);
       foreach (cands[i]) begin

@@ -722,6 +722,7 @@ class sqs_test_vqm_cq_drop extends sqs_test_vqm_base;
       end
     end
     env.cqp.hold[c] = 1'b1;
+    env.fetch.generate_on = 1'b1;
     wait_held(c, 3, 20000);
     hw_expect(OP_DELETE_SQ, s, 0, RES_OK, 50000);
     cmd = hw_issue(OP_DELETE_CQ, 0, c);
