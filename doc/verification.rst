@@ -213,3 +213,51 @@ post, MSI-X) and in a single-engine reset of a read and a write engine, all
 hit by ``eru_quiesce_stages``. ``cg_sizes`` counts the sizes of each build of
 the top-level testbench, so its bins are hit only when ``make coverage`` runs
 the tests at 64 and 4,096 tags, 1 and 128 queues and 1 and 8 engines.
+
+Queue manager ports
+~~~~~~~~~~~~~~~~~~~
+
+The ports for the SR-IOV queue manager are checked by the reference model in
+every top-level test. It merges hardware commands with the firmware commands
+in the order they are taken and predicts each done entry on ``o_hdone``, and
+keeps the count of unwritten completions per CQ from ``o_cqe``, the CQ post B
+responses and the completion drops, against which ``o_cq_busy`` is checked in
+every cycle. It expects one ``o_q_clear`` pulse in the cycle after each
+controller reset starts, compares ``o_ctrl_state`` with every STATUS read, and
+predicts the function events of contained tap errors. Every entry of the event
+stream is compared with the LOG_WPTR reads and with the log entry at its index.
+The ``eru_vqm_port_*`` tests drive the ports through the queue manager model of
+the testbench:
+
+================================ ====================================================
+test                             stimulus
+================================ ====================================================
+``eru_vqm_port_ops``             each op of the hardware port alone, with every result
+                                 of the command table, an ABORT under traffic, and
+                                 commands meeting a teardown held by stalled engines
+``eru_vqm_port_backpressure``    ``o_hdone`` held with ten commands offered, a
+                                 firmware command meanwhile, then 60 creates and
+                                 deletes with a slow done port
+``eru_vqm_port_arbitration``     a firmware and a hardware DELETE_SQ waiting for one
+                                 of four busy slots, after either source filled them,
+                                 on two queues and on one; creates of one SQ from
+                                 both sources in turn
+``eru_vqm_port_delete_live``     hardware deletes of SQs with bursts open under
+                                 traffic, and their recreation
+``eru_vqm_port_reset``           a command offered through ``i_rst_n``, commands in
+                                 slots, waiting and done met by CC.EN falling, one
+                                 offered during the reset and one after it
+``eru_vqm_port_ctrl_view``       STATUS read in every state through shutdowns, a fatal
+                                 event and the three controller resets, and
+                                 ``i_rst_n``
+``eru_vqm_port_cq_drop``         random drops, drops in the cycle of a B of their CQ,
+                                 DELETE_CQ and a normal shutdown waiting for held
+                                 completions, and drops after a reset cleared the count
+``eru_vqm_port_contain``         SLVERR and DECERR on the CQ post and MSI-X taps of
+                                 masked PQs, merges and order on a held ``o_fevt``, a
+                                 queue clear with an event pending, and the released
+                                 cases (mask bit clear, PQ 0, log-only and fatal
+                                 severity)
+``eru_vqm_port_evs``             one event of each kind of source, and parity bursts
+                                 that lose log entries, compared with the log
+================================ ====================================================
