@@ -1551,23 +1551,32 @@ package sqs_ref_pkg;
         end
         if (pass == 0) begin
           int own = -1;
+          sqs_ref_fw skipped = null;
           foreach (fw_q[i])
           if (own < 0 && ((op == QCTL_ENABLE && fw_q[i].op == OP_CREATE_SQ && fw_q[i].sqid == qid) ||
                           (op == QCTL_FENCE && fw_q[i].op == OP_DELETE_SQ && fw_q[i].sqid == qid)) &&
               (!fw_q[i].hw || !fw_q[i].any_result))
             own = i;
           // a firmware command that waited for a slot and a hardware command offered
-          // before it was taken met in one cycle: the source not taken last goes first
+          // before it was taken met in one cycle: the source not taken last goes first,
+          // and the firmware command follows in the next cycle, as it needs no slot now
           if (own >= 0 && !fw_q[own].hw && fw_q[own].waited && last_hw == 0) begin
             for (int i = own + 1; i < fw_q.size(); i++)
             if (fw_q[i].hw && fw_q[i].op == fw_q[own].op && fw_q[i].sqid == qid &&
                 fw_q[i].offered < fw_q[i].cycle && !fw_q[i].any_result) begin
+              skipped = fw_q[own];
               own = i;
               break;
             end
           end
-          if (own >= 0) take_through(own, op, -1);
-          else while (fw_q.size() > 0) exec(fw_q.pop_front(), -1, -1);
+          if (own >= 0) begin
+            take_through(own, op, -1);
+            foreach (fw_q[i]) if (skipped != null && fw_q[i] == skipped) begin
+              fw_q.delete(i);
+              exec(skipped, -1, -1);
+              break;
+            end
+          end else while (fw_q.size() > 0) exec(fw_q.pop_front(), -1, -1);
         end
       end
       if (op == QCTL_FENCE && qid <= NUM_IOQ && sq_fault_maybe[qid]) begin
