@@ -1,0 +1,52 @@
+package vqm_tb_pkg;
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  import sqs_pkg::*;
+  import sqs_vqm_pkg::NUM_VF;
+  import sqs_vqm_pkg::NUM_FN;
+  import sqs_vqm_pkg::NUM_PQ;
+  import sqs_vqm_pkg::FN_W;
+  import sqs_vqm_pkg::PQ_W;
+  import sqs_vqm_pkg::PTR_W;
+  import sqs_vqm_pkg::GCNT_W;
+  import sqs_vqm_pkg::HADDR_W;
+  import sqs_vqm_pkg::GRANT_MAX;
+  import sqs_vqm_pkg::CMD_DEPTH;
+  import sqs_vqm_pkg::DONE_DEPTH;
+  import sqs_vqm_pkg::DBERR_DEPTH;
+  import sqs_vqm_pkg::NUM_COUNT;
+  import sqs_vqm_pkg::fn_state_e;
+  import sqs_vqm_pkg::reset_cause_e;
+  import sqs_vqm_pkg::count_e;
+  import sqs_vqm_pkg::dberr_e;
+  import sqs_pkg::HTICKET_W;
+  import sqs_vqm_pkg::*;
+  import sqs_tb_pkg::sqs_tb_cfg;
+  import sqs_tb_pkg::sqs_tb_log;
+  import sqs_tb_pkg::sqs_rng;
+  import sqs_tb_pkg::sqs_cmd;
+  import sqs_tb_pkg::sqs_burst;
+  import sqs_tb_pkg::sqs_req;
+  import sqs_tb_pkg::sqs_ledger;
+  import sqs_tb_pkg::sqs_perf;
+  import sqs_tb_pkg::sqs_axi_check;
+  import sqs_tb_pkg::sqs_link;
+  import sqs_tb_pkg::sqs_axi_master;
+  import sqs_tb_pkg::sqs_host_port;
+  import sqs_tb_pkg::sqs_engine_base;
+  import sqs_tb_pkg::sqs_data_engine;
+  import sqs_tb_pkg::sqs_cp;
+  import sqs_tb_pkg::sqs_msix;
+  import sqs_tb_pkg::sqs_fw;
+
+  `include "vqm_cfg.svh"
+  `include "vqm_fw.svh"
+  `include "vqm_host.svh"
+  `include "vqm_fetch.svh"
+  `include "vqm_cqp.svh"
+  `include "vqm_model.svh"
+  `include "vqm_standin.svh"
+  `include "vqm_env.svh"
+
+endpackage
