@@ -14,6 +14,8 @@ class vqm_cfg extends sqs_tb_cfg;
   rand int unsigned io_queues;
   rand int unsigned msix_pct;
   bit cqp_half_rate;
+  int unsigned drop_permille;
+  int unsigned bad_epoch_permille;
   int unsigned grant_read_latency;
 
   constraint c_vqm {
@@ -48,6 +50,8 @@ class vqm_cfg extends sqs_tb_cfg;
     io_queues = 2;
     msix_pct = 10;
     cqp_half_rate = 1'b0;
+    drop_permille = 0;
+    bad_epoch_permille = 0;
     grant_read_latency = 0;
   endfunction
 

@@ -228,7 +228,7 @@ class vqm_fetch extends sqs_engine_base;
       int cid = mem.sq[grant.pq].exists(index) ? mem.sq[grant.pq][index] : 0;
       grant.next++;
       entries_read++;
-      if (fenced[grant.pq] || !enabled[grant.pq] || gfence || erst_req) begin
+      if (fenced[grant.pq] || !enabled[grant.pq] || gfence || erst_req || rng.permille(vcfg.drop_permille)) begin
         grant.dropped++;
         dropped++;
         lost(grant.pq, cid);
@@ -243,6 +243,10 @@ class vqm_fetch extends sqs_engine_base;
         cmd.sqid = grant.pq;
         cmd.cid = cid;
         cmd.epoch = epoch[grant.pq];
+        // a stale epoch makes sqs_eru refuse the insert
+        if (rng.permille(vcfg.bad_epoch_permille)) begin
+          cmd.epoch = (epoch[grant.pq] + 1) % 16;
+        end
         cmd.tag = -1;
         cmd.fetch_cycle = now;
         ledger.note_fetch(cmd);

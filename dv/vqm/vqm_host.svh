@@ -92,7 +92,9 @@ class vqm_fn_host;
   int fn;
 
   vqm_queue_pair qp[int];
+  vqm_queue_pair retired[int];
   int pq_vqid[int];
+  int stale;
   bit traffic_on;
   bit read_cq;
   bit [31:0] cc;
@@ -139,12 +141,30 @@ class vqm_fn_host;
     end
   endfunction
 
+  // a deleted SQ may still see completions of its commands, which sqs_eru aborts
+  function void retire_queue(int vqid);
+    if (qp.exists(vqid)) begin
+      retired[vqid] = qp[vqid];
+      pq_vqid.delete(qp[vqid].pq);
+      qp.delete(vqid);
+    end
+  endfunction
+
+  function void reuse_queue(int vqid, int sq_size, int cq_size);
+    int cid = retired.exists(vqid) ? retired[vqid].next_cid : 0;
+    int pq = retired[vqid].pq;
+    add_queue(vqid, pq, sq_size, cq_size);
+    qp[vqid].next_cid = (cid + 4096) % 65536;
+    retired.delete(vqid);
+  endfunction
+
   // a function reset ends every command of the function without a completion
   function void forget();
     foreach (qp[v]) begin
       forgotten += qp[v].inflight.num();
     end
     qp.delete();
+    retired.delete();
     pq_vqid.delete();
     traffic_on = 1'b0;
   endfunction
@@ -237,6 +257,11 @@ class vqm_fn_host;
   function void take_entry(vqm_queue_pair cq_pair, vqm_cqe_t entry);
     vqm_queue_pair sq_pair;
     int key;
+    if (retired.exists(entry.sq_vqid) && retired[entry.sq_vqid].inflight.exists(entry.cid)) begin
+      retired[entry.sq_vqid].inflight.delete(entry.cid);
+      stale++;
+      return;
+    end
     if (!qp.exists(entry.sq_vqid)) begin
       sqs_tb_log::error($sformatf("function %0d: CQ %0d entry names SQ %0d, which the host does not have",
                                   fn, cq_pair.vqid, entry.sq_vqid));
