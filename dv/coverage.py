@@ -610,7 +610,7 @@ def main():
     parser.add_argument("--only-sizes", action="append", default=[], metavar="TAGS:IOQ:DMA",
                         help="run only the tests at these sizes")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--sizes", nargs=3, default=["1024", "64", "4"], metavar=SIZES)
+    parser.add_argument("--sizes", nargs=3, default=["1024", "64", "4"], metavar=SIZES[:3])
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--build-jobs", type=int, default=0, help="compile jobs of one build, 0 for --jobs")
     parser.add_argument("--min", type=float, default=90.0, help="required line and branch coverage, %%")

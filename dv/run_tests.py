@@ -107,7 +107,7 @@ def sizes_of(test, args):
         key, _, value = option.partition("=")
         if key in SIZES:
             sizes[key] = value
-    return "/".join(sizes[key] for key in SIZES)
+    return "/".join(sizes[key] for key in SIZES if key in sizes)
 
 
 def print_figures(tests, results, args):
@@ -195,7 +195,7 @@ def main():
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--test", action="append", default=[], help="run only these tests")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--sizes", nargs=3, default=["1024", "64", "4"], metavar=SIZES)
+    parser.add_argument("--sizes", nargs=3, default=["1024", "64", "4"], metavar=SIZES[:3])
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--targets", help="figures each test must print, with their bounds")
