@@ -7,7 +7,6 @@ module tb_vqm;
   import sqs_vqm_pkg::NUM_PQ;
   import sqs_vqm_pkg::PQ_W;
   import sqs_tb_pkg::sqs_tb_log;
-  import sqs_sb_pkg::sqs_scoreboard;
   import vqm_tb_pkg::*;
   import vqm_tests_pkg::*;
 
@@ -18,12 +17,8 @@ module tb_vqm;
   sqs_eru_if eif (.i_clk(clk));
   sqs_vqm_if vif (.i_clk(clk));
 
-  logic [PQ_W-1:0] hcmd_cqid;
-  logic fevt_valid;
-  logic [PQ_W-1:0] fevt_qid;
-  logic [4:0] evs_src;
-
-  // the block sits between the host and the PF registers and between o_cqe and the CQ post engine
+  // the block sits between the host and the PF registers, between o_cqe and the CQ
+  // post engine, and on the queue manager ports of sqs_eru
   assign vif.i_rst_n = eif.i_rst_n;
   assign eif.i_hreg_valid = vif.o_hreg_valid;
   assign eif.i_hreg_addr = vif.o_hreg_addr;
@@ -41,7 +36,32 @@ module tb_vqm;
   assign vif.i_gfence = eif.o_gfence;
   assign vif.i_adm_sq_size = eif.o_adm_sq_size;
   assign vif.i_adm_cq_size = eif.o_adm_cq_size;
-  assign hcmd_cqid = (vif.o_hcmd_op inside {OP_CREATE_CQ, OP_DELETE_CQ}) ? vif.o_hcmd_qid : vif.o_hcmd_cqid;
+  assign eif.i_hcmd_valid = vif.o_hcmd_valid;
+  assign eif.i_hcmd_op = vif.o_hcmd_op;
+  assign eif.i_hcmd_ticket = vif.o_hcmd_ticket;
+  assign eif.i_hcmd_sqid = vif.o_hcmd_qid;
+  assign eif.i_hcmd_cqid = (vif.o_hcmd_op inside {OP_CREATE_CQ, OP_DELETE_CQ}) ? vif.o_hcmd_qid : vif.o_hcmd_cqid;
+  assign vif.i_hcmd_ready = eif.o_hcmd_ready;
+  assign vif.i_hdone_valid = eif.o_hdone_valid;
+  assign vif.i_hdone_ticket = eif.o_hdone_ticket;
+  assign vif.i_hdone_op = eif.o_hdone_op;
+  assign vif.i_hdone_qid = eif.o_hdone_qid;
+  assign vif.i_hdone_result = eif.o_hdone_result;
+  assign eif.i_hdone_ready = vif.o_hdone_ready;
+  assign vif.i_ctrl_state = eif.o_ctrl_state;
+  assign vif.i_q_clear = eif.o_q_clear;
+  assign vif.i_cq_busy = eif.o_cq_busy;
+  assign eif.i_cqe_drop_valid = vif.o_cqe_drop_valid;
+  assign eif.i_cqe_drop_cqid = vif.o_cqe_drop_cqid;
+  assign eif.i_contain_mask = vif.o_contain_mask;
+  assign vif.i_evt_valid = eif.o_evs_valid;
+  assign vif.i_evt_class = eif.o_evs_class;
+  assign vif.i_evt_sev = eif.o_evs_sev;
+  assign vif.i_evt_contained = eif.o_evs_func;
+  assign vif.i_evt_qid_valid = eif.o_evs_qid_valid;
+  assign vif.i_evt_qid = eif.o_evs_qid;
+  assign vif.i_evt_tag_valid = eif.o_evs_tag_valid;
+  assign vif.i_evt_tag = eif.o_evs_tag;
 
   sqs_eru eru (
       .i_clk           (clk),
@@ -163,41 +183,37 @@ module tb_vqm;
       .i_tap_bready    (eif.i_tap_bready),
       .i_tap_bid       (eif.i_tap_bid),
       .i_tap_bresp     (eif.i_tap_bresp),
-`ifndef TB_ERU_STANDIN
       .i_par_err       (eif.i_par_err),
-      .i_hcmd_valid    (vif.o_hcmd_valid),
-      .o_hcmd_ready    (vif.i_hcmd_ready),
-      .i_hcmd_op       (vif.o_hcmd_op),
-      .i_hcmd_ticket   (vif.o_hcmd_ticket),
-      .i_hcmd_sqid     (vif.o_hcmd_qid),
-      .i_hcmd_cqid     (hcmd_cqid),
-      .o_hdone_valid   (vif.i_hdone_valid),
-      .i_hdone_ready   (vif.o_hdone_ready),
-      .o_hdone_ticket  (vif.i_hdone_ticket),
-      .o_hdone_op      (vif.i_hdone_op),
-      .o_hdone_result  (vif.i_hdone_result),
-      .o_hdone_qid     (vif.i_hdone_qid),
-      .o_ctrl_state    (vif.i_ctrl_state),
-      .o_q_clear       (vif.i_q_clear),
-      .o_cq_busy       (vif.i_cq_busy),
-      .i_cqe_drop_valid(vif.o_cqe_drop_valid),
-      .i_cqe_drop_cqid (vif.o_cqe_drop_cqid),
-      .i_contain_mask  (vif.o_contain_mask),
-      .o_fevt_valid    (fevt_valid),
-      .i_fevt_ready    (1'b1),
-      .o_fevt_qid      (fevt_qid),
-      .o_evs_valid     (vif.i_evt_valid),
-      .o_evs_class     (vif.i_evt_class),
-      .o_evs_sev       (vif.i_evt_sev),
-      .o_evs_func      (vif.i_evt_contained),
-      .o_evs_src       (evs_src),
-      .o_evs_qid_valid (vif.i_evt_qid_valid),
-      .o_evs_qid       (vif.i_evt_qid),
-      .o_evs_tag_valid (vif.i_evt_tag_valid),
-      .o_evs_tag       (vif.i_evt_tag)
-`else
-      .i_par_err       (eif.i_par_err)
-`endif
+      .i_hcmd_valid    (eif.i_hcmd_valid),
+      .o_hcmd_ready    (eif.o_hcmd_ready),
+      .i_hcmd_op       (eif.i_hcmd_op),
+      .i_hcmd_ticket   (eif.i_hcmd_ticket),
+      .i_hcmd_sqid     (eif.i_hcmd_sqid),
+      .i_hcmd_cqid     (eif.i_hcmd_cqid),
+      .o_hdone_valid   (eif.o_hdone_valid),
+      .i_hdone_ready   (eif.i_hdone_ready),
+      .o_hdone_ticket  (eif.o_hdone_ticket),
+      .o_hdone_op      (eif.o_hdone_op),
+      .o_hdone_result  (eif.o_hdone_result),
+      .o_hdone_qid     (eif.o_hdone_qid),
+      .o_ctrl_state    (eif.o_ctrl_state),
+      .o_q_clear       (eif.o_q_clear),
+      .o_cq_busy       (eif.o_cq_busy),
+      .i_cqe_drop_valid(eif.i_cqe_drop_valid),
+      .i_cqe_drop_cqid (eif.i_cqe_drop_cqid),
+      .i_contain_mask  (eif.i_contain_mask),
+      .o_fevt_valid    (eif.o_fevt_valid),
+      .i_fevt_ready    (eif.i_fevt_ready),
+      .o_fevt_qid      (eif.o_fevt_qid),
+      .o_evs_valid     (eif.o_evs_valid),
+      .o_evs_class     (eif.o_evs_class),
+      .o_evs_sev       (eif.o_evs_sev),
+      .o_evs_func      (eif.o_evs_func),
+      .o_evs_src       (eif.o_evs_src),
+      .o_evs_qid_valid (eif.o_evs_qid_valid),
+      .o_evs_qid       (eif.o_evs_qid),
+      .o_evs_tag_valid (eif.o_evs_tag_valid),
+      .o_evs_tag       (eif.o_evs_tag)
   );
 
   sqs_vqm dut (
@@ -305,7 +321,6 @@ module tb_vqm;
   longint unsigned seed;
   vqm_test test;
   vqm_env env;
-  sqs_scoreboard scoreboard;
   bit finished = 1'b0;
 
   function automatic void finish(string reason);
@@ -316,9 +331,6 @@ module tb_vqm;
     finished = 1'b1;
     test.report();
     errors = sqs_tb_log::errors + eif.assert_errors + vif.assert_errors + env.model.report();
-    if (scoreboard != null) begin
-      errors += scoreboard.report();
-    end
     if (reason == "" && errors == 0) begin
       $display("PASS %s", test_name);
       $finish;
@@ -378,17 +390,9 @@ module tb_vqm;
     env = new(eif, vif, cfg, seed);
     env.init_inputs();
     test.env = env;
-`ifdef TB_ERU_STANDIN
-    // the model of the block checks hardware commands only as firmware commands
-    // reach it, which the stand-in does
-    scoreboard = new(eif);
-`endif
 
     fork
       env.run();
-      if (scoreboard != null) begin
-        scoreboard.run();
-      end
     join_none
 
     fork

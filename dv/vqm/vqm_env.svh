@@ -24,9 +24,6 @@ class vqm_env;
   vqm_fw vfw;
   vqm_hw_port hw;
   vqm_fn_host fn_hosts[NUM_FN];
-`ifdef TB_ERU_STANDIN
-  vqm_eru_standin standin;
-`endif
 
   longint cycle;
   bit in_reset;
@@ -81,9 +78,6 @@ class vqm_env;
       fn_hosts[f] = new(vif, cfg, hw, mem, f, seed);
       fetch.hosts[f] = fn_hosts[f];
     end
-`ifdef TB_ERU_STANDIN
-    standin = new(eif, vif, fw, ledger, seed);
-`endif
   endfunction
 
   function void apply_error_knobs();
@@ -117,9 +111,6 @@ class vqm_env;
     foreach (fn_hosts[f]) begin
       fn_hosts[f].forget();
     end
-`ifdef TB_ERU_STANDIN
-    standin.reset();
-`endif
     rdy = 0;
   endfunction
 
@@ -153,10 +144,6 @@ class vqm_env;
     vif.i_cqp_ready <= 1'b0;
     vif.i_cqh_ready <= 1'b0;
     vif.i_actx_ready <= 1'b0;
-`ifdef TB_ERU_STANDIN
-    vif.i_hcmd_ready <= 1'b0;
-    vif.i_hdone_valid <= 1'b0;
-`endif
   endfunction
 
   // every input at a known value before the first edge
@@ -223,6 +210,7 @@ class vqm_env;
     eif.i_tap_bid = '0;
     eif.i_tap_bresp = '0;
     eif.i_par_err = '0;
+    eif.i_fevt_ready = 1'b1;
     eif.tb_arlen = '0;
     eif.tb_awlen = '0;
     vif.i_apb_psel = 1'b0;
@@ -245,9 +233,6 @@ class vqm_env;
     vif.i_actx_ready = 1'b0;
     vif.i_cqp_ready = 1'b0;
     vif.i_cqh_ready = 1'b0;
-`ifdef TB_ERU_STANDIN
-    standin.init_inputs();
-`endif
   endfunction
 
   function void step();
@@ -281,9 +266,6 @@ class vqm_env;
     fw.sample(cycle);
     vfw.sample(cycle);
     hw.sample(cycle);
-`ifdef TB_ERU_STANDIN
-    standin.sample();
-`endif
     if (eif.o_csts_rdy !== rdy) begin
       rdy = eif.o_csts_rdy;
       axi_check.note_rdy(rdy);
@@ -314,9 +296,6 @@ class vqm_env;
     fw.drive();
     vfw.drive();
     hw.drive();
-`ifdef TB_ERU_STANDIN
-    standin.drive();
-`endif
   endfunction
 
   task run();

@@ -117,6 +117,7 @@ class vqm_model;
   int taken_open;
 
   // streams
+  vqm_cpl_t cpl_stage[$];
   vqm_cpl_t cpl_queue[$];
   int cqh_queue[$];
   int cqh_pq_queue[$];
@@ -196,6 +197,7 @@ class vqm_model;
     tickets.delete();
     taken_open = 0;
     last_read = null;
+    cpl_stage.delete();
     cpl_queue.delete();
     cqh_queue.delete();
     cqh_pq_queue.delete();
@@ -341,9 +343,12 @@ class vqm_model;
     return 1;
   endfunction
 
+  // a doorbell is checked two cycles after it is taken, so one near a state change
+  // may see either state
   function void set_state(int f, fn_state_e next);
     state[f] = next;
     state_changed[f] = cycle;
+    uncertain_until[f] = cycle + 3;
   endfunction
 
   // function reset triggers, ranked FLR, CC.EN falling, fatal and offline, shutdown
@@ -885,41 +890,62 @@ class vqm_model;
     credits[sq_cq[pq]] += 1;
   endfunction
 
+  // a completion taken from sqs_eru waits in the first stage, then is dropped or moves on
   function void completion_taken();
     vqm_cpl_t cpl;
     int f;
-    bit drop;
+    int sq_owner;
     cpl.cq = vif.i_cqe_cqid;
     cpl.sq = vif.i_cqe_sqid;
     f = owner(cpl.cq);
+    sq_owner = owner(cpl.sq);
     cpl.fn = f;
     cpl.cid = vif.i_cqe_cid;
     cpl.status = vif.i_cqe_status;
     cpl.cq_vqid = cpl.cq - ((f >= 0) ? base[f] : 0);
-    cpl.sq_vqid = cpl.sq - ((f >= 0) ? base[f] : 0);
+    cpl.sq_vqid = cpl.sq - ((sq_owner >= 0) ? base[sq_owner] : 0);
     cpl.head_then = consumed[cpl.sq];
-    drop = f > 0 && state[f] == FN_RESETTING;
-    if (f > 0 && (uncertain(f) || recent(state_changed[f]))) begin
-      drop = vif.o_cqe_drop_valid;
-    end
-    if (vif.o_cqe_drop_valid !== drop || (drop && vif.o_cqe_drop_cqid != cpl.cq)) begin
-      error($sformatf("completion of SQ %0d CQ %0d CID 0x%0h: drop %b (CQ %0d), expected %b", cpl.sq, cpl.cq,
-                      cpl.cid, vif.o_cqe_drop_valid, vif.o_cqe_drop_cqid, drop));
-    end
-    if (drop) begin
-      drops++;
-      count_event(CNT_CPL_DROP);
-      set_inflight(f, -1);
-      credits[cpl.cq] += 1;
+    cpl_stage.push_back(cpl);
+  endfunction
+
+  function bit may_drop(int f);
+    return f > 0 && (state[f] == FN_RESETTING || uncertain(f) || recent(state_changed[f], 3));
+  endfunction
+
+  function bit may_pass(int f);
+    return f <= 0 || state[f] != FN_RESETTING || recent(reset_start[f], 3) || uncertain(f);
+  endfunction
+
+  function void completion_dropped();
+    vqm_cpl_t cpl;
+    if (cpl_stage.size() == 0) begin
+      error("o_cqe_drop_valid with no completion taken");
       return;
     end
-    cpl_queue.push_back(cpl);
+    cpl = cpl_stage.pop_front();
+    if (vif.o_cqe_drop_cqid != cpl.cq || !may_drop(cpl.fn)) begin
+      error($sformatf("completion of SQ %0d CQ %0d CID 0x%0h dropped as CQ %0d, function %0d in %s", cpl.sq, cpl.cq,
+                      cpl.cid, vif.o_cqe_drop_cqid, cpl.fn, (cpl.fn >= 0) ? state[cpl.fn].name() : "-"));
+    end
+    drops++;
+    count_event(CNT_CPL_DROP);
+    set_inflight(cpl.fn, -1);
+    credits[cpl.cq] += 1;
   endfunction
 
   function void completion_offer();
     int pq = vif.o_cqp_cq_pq;
     int slot = vif.o_cqp_slot;
     int n = cq_size[pq] + 1;
+    if (cpl_stage.size() == 0) begin
+      error("completion on o_cqp with none taken from sqs_eru");
+    end else begin
+      vqm_cpl_t cpl = cpl_stage.pop_front();
+      if (!may_pass(cpl.fn)) begin
+        error($sformatf("completion of SQ %0d CQ %0d passed while function %0d resets", cpl.sq, cpl.cq, cpl.fn));
+      end
+      cpl_queue.push_back(cpl);
+    end
     if (!pq_open[pq] || !cq_live[pq]) begin
       error($sformatf("completion offered for CQ %0d, which %s", pq, pq_open[pq] ? "does not exist" : "belongs to a function after its reset"));
       return;
@@ -1103,11 +1129,8 @@ class vqm_model;
     if (vif.i_ins_rsp_valid) begin
       insert_response();
     end
-    if (vif.o_cqe_drop_valid && !(vif.i_cqe_valid && vif.o_cqe_ready)) begin
-      error("o_cqe_drop_valid without a completion taken");
-    end
-    if (vif.i_cqe_valid && vif.o_cqe_ready) begin
-      completion_taken();
+    if (vif.o_cqe_drop_valid) begin
+      completion_dropped();
     end
     if (vif.o_cqp_valid && !cqp_offered) begin
       completion_offer();
@@ -1115,6 +1138,9 @@ class vqm_model;
     cqp_offered = vif.o_cqp_valid && !vif.i_cqp_ready;
     if (vif.o_cqp_valid && vif.i_cqp_ready) begin
       completion_passed();
+    end
+    if (vif.i_cqe_valid && vif.o_cqe_ready) begin
+      completion_taken();
     end
     if (vif.o_cqh_valid && vif.i_cqh_ready) begin
       cq_head_out();

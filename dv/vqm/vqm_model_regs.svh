@@ -172,8 +172,8 @@
         expect_err(0, slverr, "SHN_TIMEOUT write");
         shn_timeout = data;
       end
-      VREG_CMD_A: cmd_a = data & {8'hff, 10'h000, 6'(2 ** FN_W - 1), 4'h0, 4'hf};
-      VREG_CMD_B: cmd_b = data & {8'h00, 8'(2 ** PQ_W - 1), 8'h00, 8'(2 ** PQ_W - 1)};
+      VREG_CMD_A: cmd_a = data & 32'hff00_3f0f;
+      VREG_CMD_B: cmd_b = data & 32'h00ff_00ff;
       VREG_CMD_C: cmd_c = data & 32'h0000_ffff;
       VREG_CMD_PUSH: begin
         if (fifo.size() >= CMD_DEPTH) begin
@@ -238,7 +238,7 @@
       VREG_CMD_A: expect_read("CMD_A", data, cmd_a, slverr);
       VREG_CMD_B: expect_read("CMD_B", data, cmd_b, slverr);
       VREG_CMD_C: expect_read("CMD_C", data, cmd_c, slverr);
-      VREG_CMD_PUSH, VREG_DONE_POP, VREG_DBERR_POP: if (slverr) error($sformatf("read of 0x%03h with PSLVERR", word));
+      VREG_CMD_PUSH, VREG_DONE_POP, VREG_DBERR_POP: expect_read("write-only register", data, 0, slverr);
       VREG_CMD_STATUS: if (slverr || data[3:0] > CMD_DEPTH || data[11:8] > DONE_DEPTH) error("CMD_STATUS read");
       VREG_DONE: done_read(data, slverr);
       VREG_DBERR_INFO, VREG_DBERR_VALUE: dberr_read(word, data, slverr);

@@ -46,7 +46,6 @@ package vqm_tb_pkg;
   `include "vqm_fetch.svh"
   `include "vqm_cqp.svh"
   `include "vqm_model.svh"
-  `include "vqm_standin.svh"
   `include "vqm_env.svh"
 
 endpackage
