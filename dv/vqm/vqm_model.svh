@@ -101,6 +101,7 @@ class vqm_model;
   bit pq_open[NUM_PQ];
   int grant_counts[NUM_PQ][$];
   int tag_sq[int];
+  longint last_burst[NUM_FN];
 
   // controller view
   ctrl_state_e ctrl;
@@ -1061,6 +1062,18 @@ class vqm_model;
 
   // isolation of the AXI traffic of functions after their reset
   function void taps();
+    for (int e = ENG_RD0; e < ENG_CQP; e++) begin
+      int tag = -1;
+      if (eif.i_tap_rvalid[e] && eif.i_tap_rready[e] && eif.i_tap_rlast[e]) begin
+        tag = eif.i_tap_rid[e];
+      end
+      if (eif.i_tap_bvalid[e] && eif.i_tap_bready[e]) begin
+        tag = eif.i_tap_bid[e];
+      end
+      if (tag >= 0 && tag_sq.exists(tag) && owner(tag_sq[tag]) >= 0) begin
+        last_burst[owner(tag_sq[tag])] = cycle;
+      end
+    end
     for (int e = 0; e < NUM_ENG; e++) begin
       int id = -1;
       if (eif.i_tap_arvalid[e] && eif.i_tap_arready[e]) begin

@@ -137,8 +137,8 @@ class vqm_test;
   endtask
 
   // PF plus VFs 1 to vfs with I/O queues on each
-  task standard_setup(int vfs, int io_queues, int sq_size = 31, int cq_size = 31);
-    bring_up(io_queues + 1);
+  task standard_setup(int vfs, int io_queues, int sq_size = 31, int cq_size = 31, bit with_reset = 1'b1);
+    bring_up(io_queues + 1, with_reset);
     for (int f = 1; f <= vfs; f++) begin
       setup_vf(f, io_queues + 1);
     end

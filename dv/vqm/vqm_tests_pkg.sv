@@ -7,6 +7,9 @@ package vqm_tests_pkg;
   import sqs_vqm_pkg::NUM_FN;
   import sqs_vqm_pkg::NUM_PQ;
   import sqs_vqm_pkg::NUM_COUNT;
+  import sqs_vqm_pkg::CMD_DEPTH;
+  import sqs_vqm_pkg::DONE_DEPTH;
+  import sqs_vqm_pkg::DBERR_DEPTH;
   import sqs_vqm_pkg::fn_state_e;
   import sqs_vqm_pkg::count_e;
   import sqs_vqm_pkg::FN_DISABLED;
@@ -19,20 +22,85 @@ package vqm_tests_pkg;
   import sqs_vqm_pkg::FN_FLR_DONE;
   import sqs_tb_pkg::sqs_tb_log;
   import sqs_tb_pkg::sqs_rng;
+  import sqs_tb_pkg::sqs_req;
   import vqm_tb_pkg::*;
 
   `include "vqm_test_base.svh"
   `include "vqm_test_smoke.svh"
+  `include "vqm_test_regs.svh"
+  `include "vqm_test_fn.svh"
+  `include "vqm_test_meet.svh"
+  `include "vqm_test_review.svh"
+  `include "vqm_test_random.svh"
+  `include "vqm_test_targets.svh"
 
   function automatic vqm_test create_vqm_test(string name);
-    vqm_test test;
+    vqm_test_smoke smoke;
+    vqm_test_db_errors db_errors;
+    vqm_test_fw_cmds fw_cmds;
+    vqm_test_rst_n rst_n;
+    vqm_test_vf_states vf_states;
+    vqm_test_meet meet;
+    vqm_test_review review;
+    vqm_test_random random_test;
+    vqm_target_doorbell doorbell;
+    vqm_target_shares shares;
+    vqm_target_flr flr;
+    vqm_target_isolation isolation;
+    if (name.len() > 5 && name.substr(0, 4) == "meet_") begin
+      meet = new(name, name.substr(5, name.len() - 1));
+      return meet;
+    end
+    if (name.len() > 7 && name.substr(0, 6) == "review_" && name != "review_shares") begin
+      review = new(name, name.substr(7, name.len() - 1));
+      return review;
+    end
     case (name)
       "smoke": begin
-        vqm_test_smoke t = new(name);
-        test = t;
+        smoke = new(name);
+        return smoke;
       end
-      default: test = null;
+      "db_errors": begin
+        db_errors = new(name);
+        return db_errors;
+      end
+      "fw_cmds": begin
+        fw_cmds = new(name);
+        return fw_cmds;
+      end
+      "rst_n": begin
+        rst_n = new(name);
+        return rst_n;
+      end
+      "vf_states": begin
+        vf_states = new(name);
+        return vf_states;
+      end
+      "random": begin
+        random_test = new(name);
+        return random_test;
+      end
+      "target_doorbell": begin
+        doorbell = new(name);
+        return doorbell;
+      end
+      "target_shares": begin
+        shares = new(name, 100000);
+        return shares;
+      end
+      "review_shares": begin
+        shares = new(name, 20000);
+        return shares;
+      end
+      "target_flr": begin
+        flr = new(name);
+        return flr;
+      end
+      "target_isolation": begin
+        isolation = new(name, 200000);
+        return isolation;
+      end
+      default: return null;
     endcase
-    return test;
   endfunction
 endpackage
