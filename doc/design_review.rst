@@ -164,3 +164,45 @@ acknowledge, and a completion in each buffer position when a list empties.
      - high
      - Every wait of the sequence is bounded by QSC_TIMEOUT. A wait that runs out raises a controller-fatal QSC_TIMEOUT naming the engine, and the stage is passed without cutting a transaction.
      - ``eru_settle_done_low``, ``eru_settle_held_msix``, ``eru_settle_held_write``, proof ``sqs_dmq``
+
+SR-IOV queue manager review
+---------------------------
+
+The plan for the SR-IOV queue manager was reviewed in the same way. Its rows
+are numbered as in that review, and the tests run the whole of ``sqs_vqm``
+with ``sqs_eru``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 32 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 14
+     - An FLR of VF 3 deletes its last SQ. The delete walk frees 32 tags as their abort completions enter the output buffer of Squaresail-ERU, the delete is done, the CQ delete is taken at once and the acknowledge rises with 16 aborts still under way. They are written into the VF's CQ after the acknowledge, return slots after the counts had to be zero, and can land in a CQ created again on the same PQ. CC.EN falling on a VF posted up to 256 such completions.
+     - high
+     - From the first cycle of a teardown the completions of the function are dropped, with their slots and credits returned and each drop reported to Squaresail-ERU, so its unwritten-completion bits stay exact. CQ deletes, RDY, SHST and the acknowledge wait until the function's SQs are gone, its in-flight count is zero and none of its CQs has an unwritten completion.
+     - ``vqm_review_flr_256``, ``vqm_meet_cpl_under_reset``
+   * - 15
+     - A guest writes CQ head 12 on a 16-entry CQ whose posted tail is 4. The value is below the size and was taken, the credits rose by 8, the next grants overfilled the CQ, and its completion blocked the single completion stream, which stalled every function.
+     - high
+     - A head may move only up to the posted tail of its CQ. A head beyond it is an Invalid Doorbell Write Value. Credits are the zero-based size less the posted entries and the reserved ones.
+     - ``vqm_review_cq_head``, ``vqm_meet_head_beyond_tail``
+   * - 16
+     - A guest clears bus master enable while a completion is posted. The CQ post write returns SLVERR, Squaresail-ERU raises a controller-fatal event naming a CQ, and all 16 functions reset. An MSI-X write error had no queue at all and went the same way.
+     - high
+     - Squaresail-ERU has a containment mask, loaded with the PQs of the VFs. An event on a masked PQ that would be controller-fatal only because it names a CQ becomes a function event, and the queue manager sets the VF's CFS and runs its teardown. The MSI-X engine uses the PQ of the CQ it signals as AXI ID.
+     - ``vqm_review_slverr``
+   * - 17
+     - SQ 2 is granted 8 entries against the credits of CQ 1 and is then deleted. The entries are dropped at the fence or refused, the slots return but the credits do not, and after a few such deletes the other SQs of CQ 1 are never granted again. The scheduler also kept granting an SQ whose delete was under way.
+     - high
+     - Every refused insert and every dropped entry returns one credit to the bound CQ. An SQ is not granted once its delete has been sent. The fetch engine sends the returns of an SQ before its fence acknowledge, so every grant is resolved before the SQ can be created again with another binding.
+     - ``vqm_review_sq_recreate``, ``vqm_meet_refused_insert``
+   * - 18
+     - With every function backlogged and the quotas summing to the table size, every function sits at its quota, each freed slot goes back to the function that freed it, and the weights have no effect, so the shares miss the fairness target by a factor of 2 to 4.
+     - medium
+     - Each function has a reserved minimum and a cap, and the rest of the table is a shared pool granted by a deficit round robin that keeps a waiting function's deficit, so freed slots go by weight. The target is measured with the table full, the minimums at zero and no cap reached.
+     - ``vqm_review_shares``, ``vqm_target_shares``

@@ -213,3 +213,31 @@ post, MSI-X) and in a single-engine reset of a read and a write engine, all
 hit by ``eru_quiesce_stages``. ``cg_sizes`` counts the sizes of each build of
 the top-level testbench, so its bins are hit only when ``make coverage`` runs
 the tests at 64 and 4,096 tags, 1 and 128 queues and 1 and 8 engines.
+
+SR-IOV queue manager
+--------------------
+
+``sqs_vqm`` is verified in a system testbench with the real ``sqs_eru``, in
+``dv/vqm``. The neighbor models of the top-level testbench are reused, and
+host drivers per function, a fetch engine that takes grants and a CQ post
+engine take the place of those that the queue manager now faces. A
+transaction-level reference model written from the queue manager's interface
+specification checks every output and register read, and grants against the
+limits rather than in order. Isolation between functions, one completion per
+fetched command and the counts after each function reset are checked beside
+it. The tests cover the register and command checks, every VF state change,
+each row of the table of requests that meet, the design review rows 14 to 18,
+``i_rst_n`` and random resets at 1, 15 and 63 VFs. The four targets print
+figures that the targets list bounds.
+
+========================= ====================== ==============
+figure                    test                   bound
+========================= ====================== ==============
+doorbell_rate             vqm_target_doorbell    at least 1
+share_error_equal         vqm_target_shares      at most 5 %
+share_error_weighted      vqm_target_shares      at most 5 %
+flr_ack_after_bursts      vqm_target_flr         at most 1,000
+isolation_completions     vqm_target_isolation   within 3 %
+isolation_p99             vqm_target_isolation   within 10 %
+========================= ====================== ==============
+

@@ -236,3 +236,8 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
   A machine with 2 cores will take several times as long.
 - Four lines and seven branches of the RTL are not reached by any test; they
   are listed in [doc/coverage.rst](doc/coverage.rst).
+- The system tests of the SR-IOV queue manager (`vqm_*` in `dv/tests.list`)
+  fail while its units `sqs_vqm_fn`, `sqs_vqm_sched` and `sqs_vqm_cmd` are
+  still the port skeletons, whose outputs are undriven.
+- The system testbench of the queue manager does not run the reference model
+  of Squaresail-ERU, which does not model the hardware command port yet.
