@@ -67,6 +67,7 @@ class vqm_env;
     mem = new();
     model = new(vif, eif);
     model.axi_check = axi_check;
+    model.ledger = ledger;
     fetch = new(eif, vif, cfg, masters[ENG_FETCH], cp, ledger, mem, seed);
     fetch.axi_check = axi_check;
     cqp = new(eif, vif, cfg, masters[ENG_CQP], masters[ENG_MSIX], mem, seed);
@@ -266,6 +267,9 @@ class vqm_env;
     fw.sample(cycle);
     vfw.sample(cycle);
     hw.sample(cycle);
+    if (eif.o_cqe_valid && eif.i_cqe_ready) begin
+      ledger.note_cqe(eif.o_cqe_cqid, eif.o_cqe_sqid, eif.o_cqe_cid, eif.o_cqe_status, cycle);
+    end
     if (eif.o_csts_rdy !== rdy) begin
       rdy = eif.o_csts_rdy;
       axi_check.note_rdy(rdy);

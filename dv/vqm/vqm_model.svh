@@ -45,6 +45,7 @@ class vqm_model;
   virtual sqs_eru_if eif;
   vqm_cqp cqp;
   sqs_axi_check axi_check;
+  sqs_ledger ledger;
   longint cycle;
   int checks;
 
@@ -115,7 +116,6 @@ class vqm_model;
   vqm_fw_cmd done_list[$];
   vqm_fw_cmd last_read;
   vqm_hcmd tickets[int];
-  int taken_open;
 
   // streams
   vqm_cpl_t cpl_stage[$];
@@ -196,7 +196,6 @@ class vqm_model;
     expected_fw.delete();
     done_list.delete();
     tickets.delete();
-    taken_open = 0;
     last_read = null;
     cpl_stage.delete();
     cpl_queue.delete();
@@ -571,7 +570,12 @@ class vqm_model;
       engine_command(entry);
     end
     case (entry.op)
-      OP_CREATE_SQ: create_sq(entry.qid, entry.firmware ? entry.fw.size : aqa[entry.fn][11:0], entry.cqid);
+      OP_CREATE_SQ: begin
+        create_sq(entry.qid, entry.firmware ? entry.fw.size : aqa[entry.fn][11:0], entry.cqid);
+        if (ledger != null) begin
+          ledger.sq_cq[entry.qid] = entry.cqid;
+        end
+      end
       OP_CREATE_CQ: create_cq(entry.qid, entry.firmware ? entry.fw.size : aqa[entry.fn][27:16]);
       OP_DELETE_SQ: begin
         sq_dying[entry.qid] = 1;
@@ -655,9 +659,10 @@ class vqm_model;
       if (fw_out[entry.fw.fn] > 0) begin
         fw_out[entry.fw.fn]--;
       end
-      taken_open--;
+      note_deleted(entry, result);
       return;
     end
+    note_deleted(entry, result);
     if (entry.fn > 0 && entry.op inside {OP_CREATE_SQ, OP_CREATE_CQ}) begin
       int f = entry.fn;
       if (enable_out[f] > 0) begin
@@ -676,9 +681,22 @@ class vqm_model;
     end
   endfunction
 
+  // the AXI checker blocks a deleted queue's IDs once its delete is done
+  function void note_deleted(vqm_hcmd entry, int result);
+    if (axi_check == null || result != RES_OK) begin
+      return;
+    end
+    case (entry.op)
+      OP_DELETE_SQ: axi_check.note_sq_deleted(entry.qid, cycle);
+      OP_DELETE_CQ: axi_check.note_cq_deleted(entry.qid);
+      OP_CREATE_CQ: axi_check.note_cq_created(entry.qid);
+      default: ;
+    endcase
+  endfunction
+
   // firmware commands are taken in order while the done FIFO has room for them
   function void take_commands();
-    while (fifo.size() > 0 && done_list.size() + taken_open < DONE_DEPTH) begin
+    while (fifo.size() > 0 && done_list.size() < DONE_DEPTH) begin
       vqm_fw_cmd cmd = fifo.pop_front();
       bit valid_op = cmd.op inside {OP_CREATE_SQ, OP_CREATE_CQ, OP_DELETE_SQ, OP_DELETE_CQ};
       bit create = cmd.op inside {OP_CREATE_SQ, OP_CREATE_CQ};
@@ -694,7 +712,6 @@ class vqm_model;
       end else begin
         cmd.either = uncertain(cmd.fn) || recent(state_changed[cmd.fn], 3);
         expected_fw.push_back(cmd);
-        taken_open++;
       end
     end
   endfunction
@@ -870,9 +887,7 @@ class vqm_model;
     if (grant_counts[pq].size() > 0) begin
       void'(grant_counts[pq].pop_front());
     end
-    if (sq_size[pq] > 0 || pq == 0) begin
-      consumed[pq] = (consumed[pq] + n) % (sq_size[pq] + 1);
-    end
+    consumed[pq] = (consumed[pq] + n) % (sq_size[pq] + 1);
     if (dropped > 0) begin
       count_event(CNT_FETCH_DROP);
       set_inflight(f, -dropped);

@@ -274,6 +274,27 @@
         index = i;
       end
     end
+    // a command taken near a state change may have been refused after all
+    if (index < 0 && data[30:28] == RES_REFUSED) begin
+      foreach (expected_fw[i]) begin
+        if (index < 0 && expected_fw[i].either && expected_fw[i].ticket == data[7:0]) begin
+          expected_fw[i].result = RES_REFUSED;
+          expected_fw[i].complete = 1;
+          expected_fw[i].done_cycle = cycle;
+          count_event(CNT_CMD_REFUSE);
+          expected_fw.delete(i);
+          foreach (done_list[k]) begin
+            if (done_list[k].ticket == data[7:0] && !done_list[k].complete) begin
+              index = k;
+            end
+          end
+        end
+      end
+      if (index >= 0) begin
+        done_list[index].complete = 1;
+        done_list[index].result = RES_REFUSED;
+      end
+    end
     if (index < 0) begin
       error($sformatf("DONE entry 0x%08h matches no finished command", data));
       return;
