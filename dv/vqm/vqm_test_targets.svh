@@ -78,6 +78,7 @@ class vqm_target_shares extends vqm_test;
   endfunction
 
   task phase(int weights[], string figure);
+    real error;
     for (int f = 0; f <= vfs; f++) begin
       env.vfw.write_ok(fn_reg(f, FN_WEIGHT), 32'(weights[f]));
     end
@@ -86,7 +87,12 @@ class vqm_target_shares extends vqm_test;
       env.fn_hosts[f].completions_window = 0;
     end
     env.wait_cycles(window);
-    $display("FIGURE %s %s percent", figure, fixed(measure_error(weights)));
+    error = measure_error(weights);
+    $display("FIGURE %s %s percent", figure, fixed(error));
+    // the short run of the review case has its own, looser bound
+    if (window < 100000 && error > 10.0) begin
+      sqs_tb_log::error($sformatf("%s is %0.2f %%, above 10 %% over %0d cycles", figure, error, window));
+    end
   endtask
 
   virtual task body();
