@@ -89,7 +89,7 @@ interface sqs_vqm_if
   logic                          i_hcmd_ready;
   fw_op_e                        o_hcmd_op;
   logic [HTICKET_W-1:0]          o_hcmd_ticket;
-  logic [PQ_W-1:0]               o_hcmd_qid;
+  logic [PQ_W-1:0]               o_hcmd_sqid;
   logic [PQ_W-1:0]               o_hcmd_cqid;
   logic                          i_hdone_valid;
   logic                          o_hdone_ready;
@@ -106,14 +106,18 @@ interface sqs_vqm_if
   logic                          o_cqe_drop_valid;
   logic [PQ_W-1:0]               o_cqe_drop_cqid;
   logic [NUM_PQ-1:0]             o_contain_mask;
-  logic                          i_evt_valid;
-  ev_class_e                     i_evt_class;
-  severity_e                     i_evt_sev;
-  logic                          i_evt_contained;
-  logic                          i_evt_qid_valid;
-  logic [PQ_W-1:0]               i_evt_qid;
-  logic                          i_evt_tag_valid;
-  logic [sqs_pkg::TAG_W-1:0]     i_evt_tag;
+  logic                          i_fevt_valid;
+  logic                          o_fevt_ready;
+  logic [PQ_W-1:0]               i_fevt_qid;
+  logic                          i_evs_valid;
+  ev_class_e                     i_evs_class;
+  severity_e                     i_evs_sev;
+  logic                          i_evs_func;
+  logic [4:0]                    i_evs_src;
+  logic                          i_evs_qid_valid;
+  logic [PQ_W-1:0]               i_evs_qid;
+  logic                          i_evs_tag_valid;
+  logic [sqs_pkg::TAG_W-1:0]     i_evs_tag;
 
   int                            assert_errors = 0;
   bit                            reset_seen = 1'b0;
@@ -130,7 +134,7 @@ interface sqs_vqm_if
 
   wire quiet_ports = !(o_apb_pready || o_hw_ready || o_hreg_valid || o_fetch_valid || o_fret_ready
       || o_actx_valid || o_cqe_ready || o_cqp_valid || o_cqh_valid || o_hcmd_valid || o_hdone_ready
-      || o_cqe_drop_valid);
+      || o_cqe_drop_valid || o_fevt_ready);
 
   wire in_reset_window = reset_seen && (!rst_n_d1 || !rst_n_d2);
 
@@ -173,7 +177,7 @@ interface sqs_vqm_if
   hcmd_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hcmd_valid && !i_hcmd_ready |=> o_hcmd_valid
-      && $stable({o_hcmd_op, o_hcmd_ticket, o_hcmd_qid, o_hcmd_cqid}))
+      && $stable({o_hcmd_op, o_hcmd_ticket, o_hcmd_sqid, o_hcmd_cqid}))
   else begin
     assert_errors++;
     $error("o_hcmd fell or changed before its transfer");

@@ -39,8 +39,8 @@ module tb_vqm;
   assign eif.i_hcmd_valid = vif.o_hcmd_valid;
   assign eif.i_hcmd_op = vif.o_hcmd_op;
   assign eif.i_hcmd_ticket = vif.o_hcmd_ticket;
-  assign eif.i_hcmd_sqid = vif.o_hcmd_qid;
-  assign eif.i_hcmd_cqid = (vif.o_hcmd_op inside {OP_CREATE_CQ, OP_DELETE_CQ}) ? vif.o_hcmd_qid : vif.o_hcmd_cqid;
+  assign eif.i_hcmd_sqid = vif.o_hcmd_sqid;
+  assign eif.i_hcmd_cqid = vif.o_hcmd_cqid;
   assign vif.i_hcmd_ready = eif.o_hcmd_ready;
   assign vif.i_hdone_valid = eif.o_hdone_valid;
   assign vif.i_hdone_ticket = eif.o_hdone_ticket;
@@ -54,14 +54,18 @@ module tb_vqm;
   assign eif.i_cqe_drop_valid = vif.o_cqe_drop_valid;
   assign eif.i_cqe_drop_cqid = vif.o_cqe_drop_cqid;
   assign eif.i_contain_mask = vif.o_contain_mask;
-  assign vif.i_evt_valid = eif.o_evs_valid;
-  assign vif.i_evt_class = eif.o_evs_class;
-  assign vif.i_evt_sev = eif.o_evs_sev;
-  assign vif.i_evt_contained = eif.o_evs_func;
-  assign vif.i_evt_qid_valid = eif.o_evs_qid_valid;
-  assign vif.i_evt_qid = eif.o_evs_qid;
-  assign vif.i_evt_tag_valid = eif.o_evs_tag_valid;
-  assign vif.i_evt_tag = eif.o_evs_tag;
+  assign vif.i_fevt_valid = eif.o_fevt_valid;
+  assign vif.i_fevt_qid = eif.o_fevt_qid;
+  assign eif.i_fevt_ready = vif.o_fevt_ready;
+  assign vif.i_evs_valid = eif.o_evs_valid;
+  assign vif.i_evs_class = eif.o_evs_class;
+  assign vif.i_evs_sev = eif.o_evs_sev;
+  assign vif.i_evs_func = eif.o_evs_func;
+  assign vif.i_evs_src = eif.o_evs_src;
+  assign vif.i_evs_qid_valid = eif.o_evs_qid_valid;
+  assign vif.i_evs_qid = eif.o_evs_qid;
+  assign vif.i_evs_tag_valid = eif.o_evs_tag_valid;
+  assign vif.i_evs_tag = eif.o_evs_tag;
 
   sqs_eru eru (
       .i_clk           (clk),
@@ -290,7 +294,7 @@ module tb_vqm;
       .i_hcmd_ready    (vif.i_hcmd_ready),
       .o_hcmd_op       (vif.o_hcmd_op),
       .o_hcmd_ticket   (vif.o_hcmd_ticket),
-      .o_hcmd_qid      (vif.o_hcmd_qid),
+      .o_hcmd_sqid     (vif.o_hcmd_sqid),
       .o_hcmd_cqid     (vif.o_hcmd_cqid),
       .i_hdone_valid   (vif.i_hdone_valid),
       .o_hdone_ready   (vif.o_hdone_ready),
@@ -307,14 +311,18 @@ module tb_vqm;
       .o_cqe_drop_valid(vif.o_cqe_drop_valid),
       .o_cqe_drop_cqid (vif.o_cqe_drop_cqid),
       .o_contain_mask  (vif.o_contain_mask),
-      .i_evt_valid     (vif.i_evt_valid),
-      .i_evt_class     (vif.i_evt_class),
-      .i_evt_sev       (vif.i_evt_sev),
-      .i_evt_contained (vif.i_evt_contained),
-      .i_evt_qid_valid (vif.i_evt_qid_valid),
-      .i_evt_qid       (vif.i_evt_qid),
-      .i_evt_tag_valid (vif.i_evt_tag_valid),
-      .i_evt_tag       (vif.i_evt_tag)
+      .i_fevt_valid    (vif.i_fevt_valid),
+      .o_fevt_ready    (vif.o_fevt_ready),
+      .i_fevt_qid      (vif.i_fevt_qid),
+      .i_evs_valid     (vif.i_evs_valid),
+      .i_evs_class     (vif.i_evs_class),
+      .i_evs_sev       (vif.i_evs_sev),
+      .i_evs_func      (vif.i_evs_func),
+      .i_evs_src       (vif.i_evs_src),
+      .i_evs_qid_valid (vif.i_evs_qid_valid),
+      .i_evs_qid       (vif.i_evs_qid),
+      .i_evs_tag_valid (vif.i_evs_tag_valid),
+      .i_evs_tag       (vif.i_evs_tag)
   );
 
   string test_name;

@@ -211,7 +211,6 @@ class vqm_env;
     eif.i_tap_bid = '0;
     eif.i_tap_bresp = '0;
     eif.i_par_err = '0;
-    eif.i_fevt_ready = 1'b1;
     eif.tb_arlen = '0;
     eif.tb_awlen = '0;
     vif.i_apb_psel = 1'b0;

@@ -532,7 +532,7 @@ class vqm_model;
     vqm_hcmd entry = new();
     int found = -1;
     entry.op = vif.o_hcmd_op;
-    entry.qid = vif.o_hcmd_qid;
+    entry.qid = (entry.op inside {OP_CREATE_CQ, OP_DELETE_CQ}) ? vif.o_hcmd_cqid : vif.o_hcmd_sqid;
     entry.cqid = vif.o_hcmd_cqid;
     entry.fn = owner(entry.qid);
     if (tickets.exists(vif.o_hcmd_ticket)) begin
@@ -1038,26 +1038,30 @@ class vqm_model;
     end
   endfunction
 
+  // a function event makes its VF fatal; the stream's own events act only when not contained
   function void event_in();
-    int q = vif.i_evt_qid;
-    if (!vif.i_evt_qid_valid || q >= NUM_PQ) begin
-      return;
+    bit plain = vif.i_evs_valid && !vif.i_evs_func;
+    if (vif.i_fevt_valid && !plain && !vif.o_fevt_ready) begin
+      error($sformatf("function event for PQ %0d not taken with no other event on the stream", vif.i_fevt_qid));
     end
-    if (vif.i_evt_contained) begin
-      int f = owner(q);
+    if (vif.i_fevt_valid && vif.o_fevt_ready) begin
+      int f = (vif.i_fevt_qid < NUM_PQ) ? owner(vif.i_fevt_qid) : -1;
       if (f > 0) begin
         trigger(f, RC_FATAL);
       end
     end
-    if (vif.i_evt_sev inside {SEV_COMMAND, SEV_QUEUE}) begin
-      for (int f = 1; f < NUM_FN; f++) begin
-        if (count[f] > 0 && base[f] == q) begin
-          trigger(f, RC_FATAL);
+    if (plain && vif.i_evs_qid_valid && vif.i_evs_qid < NUM_PQ) begin
+      int q = vif.i_evs_qid;
+      if (vif.i_evs_sev inside {SEV_COMMAND, SEV_QUEUE}) begin
+        for (int f = 1; f < NUM_FN; f++) begin
+          if (count[f] > 0 && base[f] == q) begin
+            trigger(f, RC_FATAL);
+          end
         end
       end
-    end
-    if (vif.i_evt_sev == SEV_QUEUE) begin
-      sq_fault[q] = 1;
+      if (vif.i_evs_sev == SEV_QUEUE) begin
+        sq_fault[q] = 1;
+      end
     end
   endfunction
 
@@ -1185,9 +1189,7 @@ class vqm_model;
     if (vif.i_apb_psel && vif.i_apb_penable && vif.o_apb_pready) begin
       apb(vif.i_apb_pwrite, vif.i_apb_paddr, vif.i_apb_pwdata, vif.o_apb_prdata, vif.o_apb_pslverr);
     end
-    if (vif.i_evt_valid) begin
-      event_in();
-    end
+    event_in();
     flr_levels();
     take_commands();
     teardowns();
