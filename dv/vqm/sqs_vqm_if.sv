@@ -143,7 +143,9 @@ interface sqs_vqm_if
   assert property (@(posedge i_clk) in_reset_window |-> quiet_ports)
   else begin
     assert_errors++;
-    $error("a valid or ready output of sqs_vqm is high in reset or in the first cycle after it");
+    $error("sqs_vqm output high around i_rst_n: pready %b hw %b hreg %b fetch %b fret %b actx %b cqe %b cqp %b cqh %b hcmd %b hdone %b drop %b fevt %b",
+           o_apb_pready, o_hw_ready, o_hreg_valid, o_fetch_valid, o_fret_ready, o_actx_valid, o_cqe_ready,
+           o_cqp_valid, o_cqh_valid, o_hcmd_valid, o_hdone_ready, o_cqe_drop_valid, o_fevt_ready);
   end
 
   // payload of a raised valid holds until its transfer

@@ -93,6 +93,8 @@ class vqm_model;
   int sq_tail[NUM_PQ];
   int fetch_head[NUM_PQ];
   int consumed[NUM_PQ];
+  int consumed_before[NUM_PQ];
+  longint consumed_at[NUM_PQ];
   bit cq_live[NUM_PQ];
   bit cq_dying[NUM_PQ];
   int cq_size[NUM_PQ];
@@ -225,6 +227,8 @@ class vqm_model;
     sq_tail[q] = 0;
     fetch_head[q] = 0;
     consumed[q] = 0;
+    consumed_before[q] = 0;
+    consumed_at[q] = -100;
   endfunction
 
   function void remove_cq(int q);
@@ -887,6 +891,10 @@ class vqm_model;
     if (grant_counts[pq].size() > 0) begin
       void'(grant_counts[pq].pop_front());
     end
+    if (!recent(consumed_at[pq], 4)) begin
+      consumed_before[pq] = consumed[pq];
+    end
+    consumed_at[pq] = cycle;
     consumed[pq] = (consumed[pq] + n) % (sq_size[pq] + 1);
     if (dropped > 0) begin
       count_event(CNT_FETCH_DROP);
@@ -920,7 +928,8 @@ class vqm_model;
     cpl.status = vif.i_cqe_status;
     cpl.cq_vqid = cpl.cq - ((f >= 0) ? base[f] : 0);
     cpl.sq_vqid = cpl.sq - ((sq_owner >= 0) ? base[sq_owner] : 0);
-    cpl.head_then = consumed[cpl.sq];
+    // the head may be read a few cycles after the latest fetch return
+    cpl.head_then = recent(consumed_at[cpl.sq], 4) ? consumed_before[cpl.sq] : consumed[cpl.sq];
     cpl_stage.push_back(cpl);
   endfunction
 
