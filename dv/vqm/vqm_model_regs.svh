@@ -245,11 +245,13 @@
       VREG_DB_DROP, VREG_DB_ERR, VREG_DB_LOST, VREG_CPL_DROP, VREG_FETCH_DROP, VREG_INS_REFUSE, VREG_CMD_REFUSE,
       VREG_FN_FATAL: begin
         int k = counter_index(word);
+        count_e name = count_e'(k);
         if (slverr || int'(data) < cnt_lo[k] || int'(data) > cnt_hi[k]) begin
-          error($sformatf("counter %s read %0d, expected %0d to %0d", count_e'(k), data, cnt_lo[k], cnt_hi[k]));
+          error($sformatf("counter %s read %0d, expected %0d to %0d", name.name(), data, cnt_lo[k], cnt_hi[k]));
         end
-        cnt_lo[k] = 0;
-        cnt_hi[k] = 0;
+        // a range narrows to what was read
+        cnt_lo[k] = data;
+        cnt_hi[k] = data;
       end
       default: expect_unmapped(0, word, data, slverr);
     endcase

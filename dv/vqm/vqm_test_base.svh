@@ -228,10 +228,12 @@ class vqm_test;
     end
   endtask
 
+  // every counter read, which the model checks, and cleared
   task read_counters();
     int value;
     for (int k = 0; k < NUM_COUNT; k++) begin
       env.vfw.read_value(VREG_DB_DROP + 12'(4 * k), value);
+      env.vfw.write_ok(VREG_DB_DROP + 12'(4 * k), 32'h0);
     end
   endtask
 

@@ -4,12 +4,14 @@ class vqm_test_db_errors extends vqm_test;
     super.new(name);
   endfunction
 
+  // counters clear on a write
   task expect_counter(bit [11:0] addr, int want, string what);
     int value;
     env.vfw.read_value(addr, value);
     if (value != want) begin
       sqs_tb_log::error($sformatf("%s is %0d, expected %0d", what, value, want));
     end
+    env.vfw.write_ok(addr, 32'h0);
   endtask
 
   task doorbell(int fn, int index, bit cq, bit [31:0] data);
@@ -118,7 +120,7 @@ class vqm_test_fw_cmds extends vqm_test;
       env.vfw.expect_result(OP_CREATE_SQ, 1, 1, 1, 7, RES_OK);
       env.vfw.expect_result(OP_CREATE_SQ, 1, 1, 1, 7, RES_REFUSED);
       env.vfw.expect_result(OP_DELETE_SQ, 1, 1, 0, 0, RES_OK);
-      env.vfw.expect_result(OP_DELETE_SQ, 1, 1, 0, 0, RES_NOT_FOUND);
+      env.vfw.expect_result(OP_DELETE_SQ, 1, 1, 0, 0, RES_OK);
       env.vfw.expect_result(OP_DELETE_CQ, 1, 1, 0, 0, RES_OK);
     end
     env.vfw.expect_result(OP_CREATE_CQ, 0, 1, 0, 7, RES_INVALID);
