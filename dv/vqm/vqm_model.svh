@@ -102,6 +102,8 @@ class vqm_model;
   int cq_tail[NUM_PQ];
   int credits[NUM_PQ];
   bit pq_open[NUM_PQ];
+  bit ctrl_closed[NUM_PQ];
+  longint q_clear_at;
   int grant_counts[NUM_PQ][$];
   int tag_sq[int];
   longint last_burst[NUM_FN];
@@ -126,6 +128,8 @@ class vqm_model;
   int cqh_pq_queue[$];
   bit [39:0] hreg_queue[$];
   bit fetch_offered;
+  bit hcmd_offered;
+  longint hcmd_offer_at;
   bit cqp_offered;
 
   // registers
@@ -193,6 +197,7 @@ class vqm_model;
     tag_sq.delete();
     ctrl = CST_DISABLED;
     ctrl_changed = cycle;
+    q_clear_at = -100000;
     gfence_last = 0;
     fifo.delete();
     expected_fw.delete();
@@ -205,6 +210,7 @@ class vqm_model;
     cqh_pq_queue.delete();
     hreg_queue.delete();
     fetch_offered = 0;
+    hcmd_offered = 0;
     cqp_offered = 0;
     dberr.delete();
     foreach (cnt_lo[k]) begin
@@ -242,6 +248,7 @@ class vqm_model;
 
   function void create_sq(int q, int size, int cq);
     remove_sq(q);
+    ctrl_closed[q] = 0;
     sq_live[q] = 1;
     sq_size[q] = size;
     sq_cq[q] = cq;
@@ -250,6 +257,7 @@ class vqm_model;
 
   function void create_cq(int q, int size);
     remove_cq(q);
+    ctrl_closed[q] = 0;
     cq_live[q] = 1;
     cq_size[q] = size;
     credits[q] = size;
@@ -304,8 +312,11 @@ class vqm_model;
     end
     inflight[f] += delta;
     inflight_changed[f] = cycle;
+    // returns of grants made before a queue clear may still arrive after it
     if (inflight[f] < 0) begin
-      error($sformatf("function %0d: in-flight count below 0", f));
+      if (cycle - q_clear_at > 5000) begin
+        error($sformatf("function %0d: in-flight count below 0", f));
+      end
       inflight[f] = 0;
     end
   endfunction
@@ -499,8 +510,15 @@ class vqm_model;
       ctrl_changed = cycle;
       uncertain_until[0] = cycle + 3;
     end
+  endfunction
+
+  // a hardware command taken in the cycle of the queue clear comes before it
+  function void queue_clear();
     if (vif.i_q_clear) begin
+      q_clear_at = cycle;
       for (int q = 0; q < NUM_PQ; q++) begin
+        // sqs_eru drains its engines after the queue clear, so their bursts are its own to check
+        ctrl_closed[q] = 1;
         remove_sq(q);
         remove_cq(q);
         grant_counts[q].delete();
@@ -594,9 +612,14 @@ class vqm_model;
   // a command of the function-reset engine: enable creates or teardown deletes
   function void engine_command(vqm_hcmd entry);
     int f = entry.fn;
-    string what = $sformatf("%s of PQ %0d (CQ %0d)", fw_op_e'(entry.op), entry.qid, entry.cqid);
+    fw_op_e op = fw_op_e'(entry.op);
+    string what = $sformatf("%s of PQ %0d (CQ %0d)", op.name(), entry.qid, entry.cqid);
     if (f <= 0) begin
       error({"engine command ", what, " for a PQ that no VF owns"});
+      return;
+    end
+    // a command offered before a queue clear stays offered until it is taken
+    if (hcmd_offer_at <= q_clear_at) begin
       return;
     end
     case (entry.op)
@@ -618,7 +641,7 @@ class vqm_model;
         if (state[f] != FN_RESETTING && !recent(state_changed[f])) begin
           error($sformatf("engine %s while VF %0d is in %s", what, f, state[f].name()));
         end else if (!sq_live[entry.qid] || sq_dying[entry.qid]) begin
-          error({"engine ", what, " of an SQ that does not exist or is being deleted"});
+          error($sformatf("engine %s of an SQ that does not exist or is being deleted (queue clear at cycle %0d)", what, q_clear_at));
         end else if (fw_out[f] > 0 || enable_out[f] > 0) begin
           error($sformatf("engine %s with %0d firmware and %0d enable commands of VF %0d outstanding", what,
                           fw_out[f], enable_out[f], f));
@@ -1114,10 +1137,10 @@ class vqm_model;
         continue;
       end
       if (e == ENG_FETCH || e == ENG_CQP || e == ENG_MSIX) begin
-        if (id < NUM_PQ && !pq_open[id]) begin
+        if (id < NUM_PQ && !pq_open[id] && !ctrl_closed[id]) begin
           error($sformatf("AXI access of engine %0d for PQ %0d, which no live function owns", e, id));
         end
-      end else if (tag_sq.exists(id) && !pq_open[tag_sq[id]]) begin
+      end else if (tag_sq.exists(id) && !pq_open[tag_sq[id]] && !ctrl_closed[tag_sq[id]]) begin
         error($sformatf("AXI access of engine %0d for tag %0d of SQ %0d after its function's reset", e, id, tag_sq[id]));
       end
     end
@@ -1161,9 +1184,14 @@ class vqm_model;
     if (vif.i_hdone_valid && vif.o_hdone_ready) begin
       hdone();
     end
+    if (vif.o_hcmd_valid && !hcmd_offered) begin
+      hcmd_offer_at = cycle;
+    end
+    hcmd_offered = vif.o_hcmd_valid && !vif.i_hcmd_ready;
     if (vif.o_hcmd_valid && vif.i_hcmd_ready) begin
       hcmd();
     end
+    queue_clear();
     if (vif.i_fret_valid && vif.o_fret_ready) begin
       fetch_return();
     end
