@@ -252,6 +252,7 @@ class sqs_host_port;
   bit error_every_beat;
   bit [1:0] forced_resp;
   int forced_count;
+  int forced_id = -1;
   bit b_held[int unsigned];
 
   host_read_t reads[$];
@@ -298,8 +299,8 @@ class sqs_host_port;
     b_valid = 0;
   endfunction
 
-  function bit [1:0] pick_resp();
-    if (forced_count != 0) begin
+  function bit [1:0] pick_resp(int unsigned id);
+    if (forced_count != 0 && (forced_id < 0 || forced_id == id)) begin
       if (forced_count > 0) begin
         forced_count--;
       end
@@ -339,7 +340,7 @@ class sqs_host_port;
       read.len = vif.tb_arlen[eng];
       read.due = now + cfg.rd_latency;
       read.beat = 0;
-      read.resp = pick_resp();
+      read.resp = pick_resp(read.id);
       read.error_beat = cfg.beat_errors ? rng.below(read.len + 1) : read.len;
       read.every_beat = error_every_beat;
       reads.push_back(read);
@@ -369,7 +370,7 @@ class sqs_host_port;
     while (w_bursts_done > 0 && aw_ids.size() > 0) begin
       host_write_t write;
       write.id = aw_ids.pop_front();
-      write.resp = pick_resp();
+      write.resp = pick_resp(write.id);
       write.due = now + cfg.wr_latency;
       writes.push_back(write);
       w_bursts_done--;

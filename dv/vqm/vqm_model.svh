@@ -102,6 +102,7 @@ class vqm_model;
   int cq_tail[NUM_PQ];
   int credits[NUM_PQ];
   bit pq_open[NUM_PQ];
+  longint queue_changed[NUM_PQ];
   bit ctrl_closed[NUM_PQ];
   longint q_clear_at;
   int grant_counts[NUM_PQ][$];
@@ -134,6 +135,9 @@ class vqm_model;
 
   // registers
   vqm_dberr_t dberr[$];
+  bit dberr_unsure;
+  vqm_dberr_t db_pending[$];
+  longint db_due[$];
   longint dberr_changed;
   int cnt_lo[NUM_COUNT];
   int cnt_hi[NUM_COUNT];
@@ -213,6 +217,9 @@ class vqm_model;
     hcmd_offered = 0;
     cqp_offered = 0;
     dberr.delete();
+    dberr_unsure = 0;
+    db_pending.delete();
+    db_due.delete();
     foreach (cnt_lo[k]) begin
       cnt_lo[k] = 0;
       cnt_hi[k] = 0;
@@ -226,6 +233,9 @@ class vqm_model;
   endfunction
 
   function void remove_sq(int q);
+    if (sq_live[q]) begin
+      queue_changed[q] = cycle;
+    end
     sq_live[q] = 0;
     sq_dying[q] = 0;
     sq_fault[q] = 0;
@@ -238,6 +248,9 @@ class vqm_model;
   endfunction
 
   function void remove_cq(int q);
+    if (cq_live[q]) begin
+      queue_changed[q] = cycle;
+    end
     cq_live[q] = 0;
     cq_dying[q] = 0;
     cq_size[q] = 0;
@@ -249,6 +262,7 @@ class vqm_model;
   function void create_sq(int q, int size, int cq);
     remove_sq(q);
     ctrl_closed[q] = 0;
+    queue_changed[q] = cycle;
     sq_live[q] = 1;
     sq_size[q] = size;
     sq_cq[q] = cq;
@@ -258,6 +272,7 @@ class vqm_model;
   function void create_cq(int q, int size);
     remove_cq(q);
     ctrl_closed[q] = 0;
+    queue_changed[q] = cycle;
     cq_live[q] = 1;
     cq_size[q] = size;
     credits[q] = size;
@@ -760,7 +775,12 @@ class vqm_model;
       return;
     end
     if (addr >= 32'h1000) begin
-      doorbell(f, addr, data);
+      vqm_dberr_t write;
+      write.fn = f;
+      write.index = addr;
+      write.value = data;
+      db_pending.push_back(write);
+      db_due.push_back(cycle + 2);
     end else if (f == 0) begin
       if (addr < 32'h100) begin
         hreg_queue.push_back({addr[7:0], data});
@@ -820,12 +840,27 @@ class vqm_model;
     return ((b - a) % n + n) % n;
   endfunction
 
+  // a doorbell is checked two cycles after it is taken
+  function void doorbells_due();
+    while (db_due.size() > 0 && db_due[0] <= cycle) begin
+      vqm_dberr_t write = db_pending.pop_front();
+      void'(db_due.pop_front());
+      doorbell(write.fn, write.index, write.value);
+    end
+  endfunction
+
   function void doorbell(int f, int addr, bit [31:0] data);
     int index = (addr - 32'h1000) / 8;
     bit is_cq = addr[2];
     int pq = base[f] + index;
     int value = data[15:0];
+    // a queue created or removed next to the check may be seen either way
+    bit near_change = pq < NUM_PQ && cycle - queue_changed[pq] <= 1;
     doorbells++;
+    if (near_change) begin
+      count_event(CNT_DB_ERR, 1'b1);
+      dberr_unsure = 1;
+    end
     if (!db_ok(f)) begin
       count_event(CNT_DB_DROP, uncertain(f));
       return;
@@ -834,6 +869,10 @@ class vqm_model;
       count_event(CNT_DB_DROP, 1'b1);
     end
     if (index >= count[f] || pq >= NUM_PQ || (is_cq ? !cq_live[pq] : !sq_live[pq])) begin
+      if (near_change) begin
+        db_errors++;
+        return;
+      end
       db_error(DBERR_INVALID_REG, f, index, data);
       return;
     end
@@ -1220,6 +1259,7 @@ class vqm_model;
     if (vif.o_hreg_valid && vif.i_hreg_ready) begin
       hreg_out();
     end
+    doorbells_due();
     if (vif.i_hw_valid && vif.o_hw_ready) begin
       host_write();
     end

@@ -321,6 +321,10 @@
 
   function void dberr_read(bit [11:0] word, bit [31:0] data, bit slverr);
     bit [31:0] want = 0;
+    if (dberr_unsure) begin
+      dberr_unsure = !(dberr.size() == 0 && word == VREG_DBERR_INFO && !data[31]);
+      return;
+    end
     if (recent(dberr_changed, 6)) begin
       return;
     end

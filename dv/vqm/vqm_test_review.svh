@@ -141,10 +141,17 @@ class vqm_test_review extends vqm_test;
     end
     env.wait_cycles(400);
     env.hosts[engine].forced_resp = 2'b10;
+    env.hosts[engine].forced_id = env.model.base[fn] + ((io > 0) ? 1 : 0);
     env.hosts[engine].forced_count = 1;
     for (int cycles = 0; cycles < 4000 && env.hosts[engine].forced_count > 0; cycles++) begin
       env.wait_cycles(1);
     end
+    while (!(env.eif.i_tap_bvalid[engine] && env.eif.i_tap_bready[engine] && env.eif.i_tap_bresp[engine] == 2'b10)) begin
+      env.wait_cycles(1);
+    end
+    $display("SLVERR on engine %0d for ID %0d (function %0d) at cycle %0d", engine, env.eif.i_tap_bid[engine],
+             env.model.owner(env.eif.i_tap_bid[engine]), env.model.cycle);
+    env.hosts[engine].forced_id = -1;
     env.fn_hosts[fn].traffic_on = 1'b0;
     if (fn > 0) begin
       env.fn_hosts[fn].forget();
