@@ -244,7 +244,15 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
 - The unit tests of `sqs_vqm_fn` and `sqs_vqm_cmd` run at the default sizes
   only, and the timing of both units has not yet been measured by synthesis.
 - The system tests of the SR-IOV queue manager (`vqm_*` in `dv/tests.list`)
-  fail while its units `sqs_vqm_sched` is still
-  the port skeleton, whose outputs are undriven.
+  fail while `sqs_vqm_sched` is still the port skeleton, whose outputs are
+  undriven.
+- Every `vqm_*` test also fails the reset check of its interface: `sqs_vqm`
+  holds `o_fevt_ready` high while `i_rst_n` is low, and raises `o_apb_pready`,
+  `o_hw_ready`, `o_cqe_ready` and `o_hdone_ready` after the first clock edge
+  that samples `i_rst_n` high, where the specification wants every ready
+  output low.
+- `vqm_meet_ctrl_reset_vf_reset` fails because `sqs_vqm` offers a teardown's
+  DELETE_SQ on `o_hcmd` in the cycle after the queue clear of a controller
+  reset has ended that teardown.
 - The system testbench of the queue manager does not run the reference model
   of Squaresail-ERU, which does not model the hardware command port yet.
