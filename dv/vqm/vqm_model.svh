@@ -136,6 +136,9 @@ class vqm_model;
   // registers
   vqm_dberr_t dberr[$];
   bit dberr_unsure;
+  int maybe_tail[int];
+  int maybe_head_pq[$];
+  int maybe_head[$];
   vqm_dberr_t db_pending[$];
   longint db_due[$];
   longint dberr_changed;
@@ -218,6 +221,9 @@ class vqm_model;
     cqp_offered = 0;
     dberr.delete();
     dberr_unsure = 0;
+    maybe_tail.delete();
+    maybe_head_pq.delete();
+    maybe_head.delete();
     db_pending.delete();
     db_due.delete();
     foreach (cnt_lo[k]) begin
@@ -261,6 +267,7 @@ class vqm_model;
 
   function void create_sq(int q, int size, int cq);
     remove_sq(q);
+    maybe_tail.delete(q);
     ctrl_closed[q] = 0;
     queue_changed[q] = cycle;
     sq_live[q] = 1;
@@ -861,8 +868,17 @@ class vqm_model;
       count_event(CNT_DB_ERR, 1'b1);
       dberr_unsure = 1;
     end
+    // a doorbell next to a state change may still be taken; its effect is kept aside
     if (!db_ok(f)) begin
       count_event(CNT_DB_DROP, uncertain(f));
+      if (uncertain(f) && index < count[f] && pq < NUM_PQ && value <= (is_cq ? cq_size[pq] : sq_size[pq])) begin
+        if (is_cq && cq_live[pq]) begin
+          maybe_head_pq.push_back(pq);
+          maybe_head.push_back(value);
+        end else if (!is_cq && sq_live[pq]) begin
+          maybe_tail[pq] = value;
+        end
+      end
       return;
     end
     if (uncertain(f)) begin
@@ -923,6 +939,10 @@ class vqm_model;
     end
     cq = sq_cq[pq];
     waiting = ring_dist(fetch_head[pq], sq_tail[pq], sq_size[pq] + 1);
+    if (maybe_tail.exists(pq) && n > waiting) begin
+      sq_tail[pq] = maybe_tail[pq];
+      waiting = ring_dist(fetch_head[pq], sq_tail[pq], sq_size[pq] + 1);
+    end
     to_end = sq_size[pq] + 1 - fetch_head[pq];
     if (first != fetch_head[pq]) begin
       error($sformatf("grant for SQ %0d from entry %0d, the fetch head is %0d", pq, first, fetch_head[pq]));
@@ -1070,6 +1090,19 @@ class vqm_model;
   endfunction
 
   function void cq_head_out();
+    if (cqh_queue.size() == 0 || vif.o_cqh_pq != cqh_pq_queue[0] || vif.o_cqh_head != cqh_queue[0]) begin
+      foreach (maybe_head[i]) begin
+        if (maybe_head_pq[i] == vif.o_cqh_pq && maybe_head[i] == vif.o_cqh_head) begin
+          int pq = maybe_head_pq[i];
+          int n = cq_size[pq] + 1;
+          credits[pq] += ring_dist(cq_head[pq], maybe_head[i], n);
+          cq_head[pq] = maybe_head[i];
+          maybe_head.delete(i);
+          maybe_head_pq.delete(i);
+          return;
+        end
+      end
+    end
     if (cqh_queue.size() == 0) begin
       error($sformatf("o_cqh for CQ %0d with no valid head doorbell", vif.o_cqh_pq));
       return;
