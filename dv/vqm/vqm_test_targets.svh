@@ -43,12 +43,18 @@ class vqm_target_shares extends vqm_test;
   function new(string name, int window);
     super.new(name);
     this.window = window;
-    warmup = 5000;
-    max_cycles = 2 * window + 200000;
+    warmup = 20000;
+    max_cycles = 2 * (window + warmup) + 100000;
   endfunction
 
+  // commands without data that hold their tag for up to 3,000 cycles keep the table
+  // full while completions come fast enough to measure a share
   virtual function void configure();
     cfg.target_conditions();
+    cfg.read_weight = 0;
+    cfg.write_weight = 0;
+    cfg.none_weight = 1;
+    cfg.cpl_delay_max = 3000;
     cfg.submit_pct = 100;
     cfg.db_batch = 8;
     cfg.hw_gap_pct = 0;
@@ -79,6 +85,7 @@ class vqm_target_shares extends vqm_test;
 
   task phase(int weights[], string figure);
     real error;
+    int occupancy = 0;
     for (int f = 0; f <= vfs; f++) begin
       env.vfw.write_ok(fn_reg(f, FN_WEIGHT), 32'(weights[f]));
     end
@@ -86,7 +93,15 @@ class vqm_target_shares extends vqm_test;
     foreach (env.fn_hosts[f]) begin
       env.fn_hosts[f].completions_window = 0;
     end
-    env.wait_cycles(window);
+    for (int i = 0; i < 10; i++) begin
+      int total = 0;
+      env.wait_cycles(window / 10);
+      for (int f = 0; f <= vfs; f++) begin
+        total += env.model.inflight[f];
+      end
+      occupancy += total;
+    end
+    $display("%s: %0d commands in flight on average, %0d tags", figure, occupancy / 10, sqs_pkg::NUM_TAGS);
     error = measure_error(weights);
     $display("FIGURE %s %s percent", figure, fixed(error));
     // the short run of the review case has its own, looser bound
@@ -167,9 +182,14 @@ class vqm_target_isolation extends vqm_test;
     max_cycles = 2 * window + 200000;
   endfunction
 
+  // a load well below what the block serves, so that completions follow submissions
   virtual function void configure();
     cfg.target_conditions();
-    cfg.submit_pct = 6;
+    cfg.read_weight = 0;
+    cfg.write_weight = 0;
+    cfg.none_weight = 1;
+    cfg.cpl_delay_max = 300;
+    cfg.submit_pct = 1;
     cfg.db_batch = 2;
     cfg.fw_poll = 100;
   endfunction
