@@ -245,6 +245,39 @@ class vqm_test;
     resets++;
   endtask
 
+  // the next write of the engine for one function's CQ gets SLVERR
+  task fail_next(int fn, int engine, int io);
+    for (int f = 0; f < NUM_FN; f++) begin
+      env.fn_hosts[f].traffic_on = (f == fn);
+    end
+    env.wait_cycles(400);
+    env.hosts[engine].forced_resp = 2'b10;
+    env.hosts[engine].forced_id = env.model.base[fn] + ((io > 0) ? 1 : 0);
+    env.hosts[engine].forced_count = 1;
+    for (int cycles = 0; cycles < 4000 && env.hosts[engine].forced_count > 0; cycles++) begin
+      env.wait_cycles(1);
+    end
+    for (int cycles = 0; cycles < 20000; cycles++) begin
+      if (env.eif.i_tap_bvalid[engine] && env.eif.i_tap_bready[engine] && env.eif.i_tap_bresp[engine] == 2'b10) begin
+        break;
+      end
+      env.wait_cycles(1);
+    end
+    $display("SLVERR on engine %0d for ID %0d (function %0d) at cycle %0d", engine, env.eif.i_tap_bid[engine],
+             env.model.owner(env.eif.i_tap_bid[engine]), env.model.cycle);
+    env.hosts[engine].forced_id = -1;
+    env.fn_hosts[fn].traffic_on = 1'b0;
+    if (fn > 0) begin
+      env.fn_hosts[fn].forget();
+    end
+    foreach (env.fn_hosts[f]) begin
+      env.fn_hosts[f].completions_window = 0;
+      if (f != fn && env.fn_hosts[f].qp.num() > 0) begin
+        env.fn_hosts[f].traffic_on = 1'b1;
+      end
+    end
+  endtask
+
   task drain();
     env.drain();
     env.wait_cycles(50);

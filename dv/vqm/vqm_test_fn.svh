@@ -78,6 +78,25 @@ class vqm_test_vf_states extends vqm_test;
     env.vfw.write_ok(fn_reg(fn, FN_ONLINE), 32'h1);
     reenable(fn);
 
+    // a contained write error makes the VF fatal
+    fail_next(fn, ENG_CQP, io);
+    expect_state(fn, FN_FAILED);
+    if (env.vif.o_vf_csts_cfs[fn-1] !== 1'b1) begin
+      sqs_tb_log::error("CSTS.CFS not set after a fatal event of the VF");
+    end
+    begin
+      int fatal;
+      env.vfw.read_value(VREG_FN_FATAL, fatal);
+      if (fatal != 1) begin
+        sqs_tb_log::error($sformatf("FN_FATAL is %0d after one fatal VF", fatal));
+      end
+      env.vfw.write_ok(VREG_FN_FATAL, 32'h0);
+    end
+    expect_idle_counts(fn);
+    env.fn_hosts[fn].write_cc(32'h0);
+    expect_state(fn, FN_DISABLED);
+    reenable(fn);
+
     // the range, minimum and cap of a running VF are refused
     env.vfw.write(fn_reg(fn, FN_CAP), 32'd16, err);
     if (!err) begin

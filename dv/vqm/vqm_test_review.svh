@@ -111,9 +111,9 @@ class vqm_test_review extends vqm_test;
     cfg.msix_pct = 100;
     start_traffic();
     env.wait_cycles(1000);
-    fail_next(1, ENG_CQP);
+    fail_next(1, ENG_CQP, io);
     if (vfs >= 2) begin
-      fail_next(2, ENG_MSIX);
+      fail_next(2, ENG_MSIX, io);
     end
     env.wait_cycles(3000);
     for (int f = 0; f <= vfs; f++) begin
@@ -127,40 +127,10 @@ class vqm_test_review extends vqm_test;
     if (env.eif.o_csts_cfs !== 1'b0) begin
       sqs_tb_log::error("a VF's write error was controller-fatal");
     end
-    fail_next(0, ENG_CQP);
+    fail_next(0, ENG_CQP, io);
     env.wait_cycles(3000);
     if (env.eif.o_csts_cfs !== 1'b1) begin
       sqs_tb_log::error("SLVERR on the PF's CQ post write was not controller-fatal");
-    end
-  endtask
-
-  // the next write of the engine for one function's CQ gets SLVERR
-  task fail_next(int fn, int engine);
-    for (int f = 0; f < NUM_FN; f++) begin
-      env.fn_hosts[f].traffic_on = (f == fn);
-    end
-    env.wait_cycles(400);
-    env.hosts[engine].forced_resp = 2'b10;
-    env.hosts[engine].forced_id = env.model.base[fn] + ((io > 0) ? 1 : 0);
-    env.hosts[engine].forced_count = 1;
-    for (int cycles = 0; cycles < 4000 && env.hosts[engine].forced_count > 0; cycles++) begin
-      env.wait_cycles(1);
-    end
-    while (!(env.eif.i_tap_bvalid[engine] && env.eif.i_tap_bready[engine] && env.eif.i_tap_bresp[engine] == 2'b10)) begin
-      env.wait_cycles(1);
-    end
-    $display("SLVERR on engine %0d for ID %0d (function %0d) at cycle %0d", engine, env.eif.i_tap_bid[engine],
-             env.model.owner(env.eif.i_tap_bid[engine]), env.model.cycle);
-    env.hosts[engine].forced_id = -1;
-    env.fn_hosts[fn].traffic_on = 1'b0;
-    if (fn > 0) begin
-      env.fn_hosts[fn].forget();
-    end
-    foreach (env.fn_hosts[f]) begin
-      env.fn_hosts[f].completions_window = 0;
-      if (f != fn && env.fn_hosts[f].qp.num() > 0) begin
-        env.fn_hosts[f].traffic_on = 1'b1;
-      end
     end
   endtask
 

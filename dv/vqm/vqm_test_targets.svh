@@ -180,6 +180,10 @@ class vqm_target_isolation extends vqm_test;
     super.new(name);
     this.window = window;
     max_cycles = 2 * window + 200000;
+    pf_asqs = 127;
+    pf_acqs = 255;
+    vf_asqs = 127;
+    vf_acqs = 255;
   endfunction
 
   // a load well below what the block serves, so that completions follow submissions
@@ -220,7 +224,7 @@ class vqm_target_isolation extends vqm_test;
       vf_flr(fn);
       enable_vf(fn);
       for (int v = 1; v <= io; v++) begin
-        create_io(fn, v, 31, 63);
+        create_io(fn, v, 127, 255);
       end
       env.fn_hosts[fn].traffic_on = 1'b1;
     end
@@ -237,8 +241,9 @@ class vqm_target_isolation extends vqm_test;
       sqs_tb_log::error("the isolation target needs 15 VFs");
       return;
     end
+    // queues deep enough that a host never waits for room in them
     io = io_queues_for(15, 3);
-    standard_setup(15, io, 31, 63);
+    standard_setup(15, io, 127, 255);
     measured.push_back(0);
     for (int f = 6; f <= 15; f++) begin
       measured.push_back(f);
