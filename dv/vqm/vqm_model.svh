@@ -930,9 +930,10 @@ class vqm_model;
       error($sformatf("grant for SQ %0d, which is %s", pq, !sq_live[pq] ? "not live" : (sq_fault[pq] ? "faulted" : "being deleted")));
       return;
     end
-    if (!grant_ok(f) && !recent(state_changed[f]) && !(f == 0 && recent(ctrl_changed))) begin
-      error($sformatf("grant for SQ %0d of function %0d, which may not be granted fetch (%s)", pq, f,
-                      (f == 0) ? ctrl.name() : state[f].name()));
+    // the FLR request passes a synchronizer, so the reset starts a few cycles after the model sees it
+    if (!grant_ok(f) && !recent(state_changed[f]) && !uncertain(f) && !(f == 0 && recent(ctrl_changed))) begin
+      error($sformatf("grant for SQ %0d of function %0d, which may not be granted fetch (%s for %0d cycles)", pq, f,
+                      (f == 0) ? ctrl.name() : state[f].name(), cycle - state_changed[f]));
     end
     if (vif.i_gfence && gfence_last && !recent(gfence_rose)) begin
       error($sformatf("grant for SQ %0d under the global fence", pq));
