@@ -97,10 +97,19 @@ o_apb_pslverr       out   1    error, valid with pready
 o_fw_irq            out   1    level, ``IRQ_STATUS & IRQ_ENABLE`` not zero
 =================== ===== ==== ===============================================
 
-``o_apb_pready`` is low while ``i_rst_n`` is low and in the first cycle after.
-An access whose setup phase falls in that cycle completes in the following
-cycle as usual. A write with a strobe other than 4'hf is ignored and answered
-with PSLVERR.
+An access takes effect at the clock edge that samples PSEL, PENABLE and
+PREADY high, and only if that edge also samples ``i_rst_n`` high. A write with
+a strobe other than 4'hf is ignored and answered with PSLVERR.
+
+``o_apb_pready`` is low after every edge that samples ``i_rst_n`` low and
+after the first edge that samples it high. An access that an edge sampling
+``i_rst_n`` low meets before it has taken effect is abandoned, and has no
+effect even when PREADY is high at that edge. The reset clears the address
+taken in its setup phase, so the access cannot be resumed. The master may hold
+the abandoned access phase while PREADY is low, and in the cycle after the
+first edge that samples ``i_rst_n`` high it must drop PSEL or start a new
+access with its setup phase. An access whose setup phase falls in that cycle
+completes in the following cycle as usual.
 
 Host registers and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -598,7 +607,8 @@ ABORT        live command with that SQID and CID found      OK
              SQ not active, or no such command              NOT_FOUND
 RESET_ENGINE data engine quiesced, reset and restarted      OK
              engine argument 2*NUM_DMA or above             INVALID
-any          controller reset while taken or pending        FLUSHED
+any          pushed before a controller reset ends, and     FLUSHED
+             not reported when it starts
 ============ ============================================== ===================
 
 A DELETE_CQ that finds its bound SQs idle or deleted waits for the CQ's
@@ -610,8 +620,14 @@ range (or 0) gives INVALID, then a queue in the wrong state gives REFUSED,
 then a CQ that is not active gives INVALID. The op codes NOP, QUEUE_FAULT and
 8 to 15 pushed by firmware end INVALID. The QID of a done entry is the CQID for
 CREATE_CQ and DELETE_CQ, the SQID for CREATE_SQ, DELETE_SQ and ABORT, and 0
-otherwise. A done entry already offered to the done FIFO when a controller
-reset starts keeps its result. A RESET_ENGINE taken during a fatal state or a
+otherwise.
+
+A controller reset ends FLUSHED every command pushed before the sequence ends,
+that is up to the edge at which STATUS leaves RESETTING (the edge of step 5).
+This includes a command pushed while the sequence runs and a command that
+waits in the command FIFO for room in the done FIFO until after the sequence.
+A done entry already offered to the done FIFO when a controller reset starts
+keeps its result. A RESET_ENGINE taken during a fatal state or an abrupt
 shutdown waits until a controller reset flushes it.
 
 Teardown of an SQ
@@ -642,6 +658,33 @@ descriptor it reports flushed aborts its tag with cause ENG_RESET (unless the
 tag is already ABORTING). Once the engine has drained it is reset, both
 requests fall, and the command ends OK when the engine has lowered both
 acknowledges.
+
+A RESET_ENGINE ends FLUSHED if a controller reset sequence runs at any time
+between its push and the offer of its done entry, and otherwise OK (INVALID
+for an engine argument of 2*NUM_DMA or above). A normal shutdown does not act
+on it, also when the command is taken in the cycle the shutdown starts. An
+abrupt shutdown or a controller-fatal event holds it in its phase until that
+controller reset comes (see `Controller reset`_).
+
+Each of the three waits of a single-engine reset is bounded by its own count
+of ``QSC_TIMEOUT`` cycles, started when the wait starts.
+
+======= ============================== =========================================
+wait    starts                         ends when
+======= ============================== =========================================
+drain   the command is taken           the engine has drained and has
+                                       ``i_erst_done`` low
+reset   the reset request rises        the engine raises ``i_erst_done``
+release both requests fall             the engine has lowered ``i_qsc_ack`` and
+                                       ``i_erst_done``
+======= ============================== =========================================
+
+A wait that has not ended within ``QSC_TIMEOUT`` cycles raises one QSC_TIMEOUT
+event naming the engine, as a stage of the controller sequence does, and the
+event is controller-fatal. The single-engine reset then stays in its phase with
+its requests held, so an engine whose reset done is missing is held in reset
+and no engine is reset without its quiesce acknowledge. The command ends
+FLUSHED at the controller reset that the host issues after the fatal event.
 
 Controller
 ----------
@@ -774,8 +817,10 @@ Shutdown
 A CC write with SHN = 01 (normal) in READY sets SHST to 01 and raises
 ``o_gfence``. Once ``i_gfence_ack`` is high, the block waits until the table
 is empty with no insert still being entered, every completion has been taken
-on ``o_cqe`` and every CQ's completion count is 0, all for 4 cycles in a row,
-then sets SHST to 10 (SHN_DONE). If that has not happened within
+on ``o_cqe`` and every CQ's completion count is 0, all in one cycle,
+then sets SHST to 10 (SHN_DONE). No count of cycles is added, because the
+condition cannot fall again once it holds: the fence acknowledge stops inserts,
+and a table with no live tag emits no completion. If that has not happened within
 ``SHN_TIMEOUT`` cycles of the fence acknowledge, the rest is handled as an
 abrupt shutdown.
 
@@ -852,14 +897,27 @@ Actions: log only writes the log entry. A command event aborts its tag and
 generation with cause DATA_ERR through the main lane. A queue event sets the
 SQ's pending bit, which a free teardown slot takes (QUEUE_FAULT teardown). A
 controller-fatal event acts as described under `Controller-fatal events`_.
-Actions never wait behind the log and are never dropped. Each source of
-command events (every data engine's done reports, the descriptor check and
-the done-busy check) holds one pending abort, and the table takes pending
-aborts ahead of all other work. A command event that finds its source's
-pending abort still waiting, for another tag, raises LOST_ACTION. A repeat for
-the same tag and generation merges. DONE_ERR is raised for every done report
+Actions never wait behind the log. DONE_ERR is raised for every done report
 taken with ``err = 1``, also one that the table drops, because the abort it
 makes is itself checked against the record.
+
+Each source of command events (every data engine's done reports, the
+descriptor check and the done-busy check) holds one pending abort. The table
+takes one pending abort per cycle, round robin among the sources and ahead of
+all other work, when every cancel output and the release and completion
+outputs have room for whatever the abort may write. From the second cycle of
+silent mode it needs no room. An event for the tag and generation already
+pending merges with it. An event for another tag or generation that finds its
+source's abort still pending is dropped, and the pending abort is kept. The
+dropped action raises LOST_ACTION in the cycle the event reaches its pending
+register, which for a done report is the cycle after the report is taken, so
+CSTS.CFS is set at most 9 cycles after that report.
+
+The room in those outputs is not seen at the ports. Of two error reports of
+one engine, the second can therefore lose its action or not while a cancel,
+release or completion output is busy. The abort of the first report has been
+taken once all of those outputs have been idle (valid low) for 2*NUM_DMA+5
+cycles in a row after it, and a second report taken after that loses nothing.
 
 Watchdogs are off while their timeout register is 0. The queue watchdog
 sweeps the SQs one per cycle. Its count for an SQ runs only while the SQ has
@@ -986,7 +1044,9 @@ Hardware command port
 valid/ready stream: once ``i_hcmd_valid`` is raised, it and the payload hold
 until ``o_hcmd_ready`` takes the command. The ops are those of ``CMD``:
 CREATE_SQ (1, with the CQ to bind in ``i_hcmd_cqid``), CREATE_CQ (2),
-DELETE_SQ (3) and DELETE_CQ (4). Any other op is taken and ends INVALID.
+DELETE_SQ (3) and DELETE_CQ (4). Any other op is taken and ends INVALID
+without any other effect; an ABORT of an active SQ, like a DELETE_SQ, is taken
+only once a teardown slot is free, as from the firmware FIFO.
 
 A hardware command is merged with the firmware command FIFO ahead of the
 teardown sequencer and then runs exactly as the same command pushed through
@@ -1140,6 +1200,10 @@ controller reset while the fetch engine    inserts are taken and refused in
 waits for a tag                            silent mode
 fatal event during a normal shutdown       the shutdown ends at once, CFS set
 CC.EN set while a reset sequence runs      acted on when the sequence ends
+firmware command pushed while a reset      FLUSHED, also when it leaves the
+sequence runs                              command FIFO after the sequence
+RESET_ENGINE taken in the cycle a normal   runs to its end and ends OK
+shutdown starts
 two host events (CC.EN, NSSR, FLR) during  one sequence runs; NSSRO and the
 one reset sequence                         FLR acknowledge follow the events
                                            seen
@@ -1246,7 +1310,9 @@ sqs_evt to sqs_rst, sqs_dmq  ``fatal`` level, cleared by ``q_clear``
 sqs_evt to sqs_tdn           ``qfault_pend`` per QID, ``qfault_take`` pulse,
                              after which the bit of that QID is low in the
                              next cycle
-sqs_csr to sqs_tdn           command stream and done stream, ``fwdone_free``
+sqs_csr to sqs_tdn           command stream and done stream, ``fwdone_free``,
+                             ``cmd_stale`` (the command at the head was
+                             pushed before the end of a controller reset)
 top to sqs_tdn               hardware command port and ``o_hdone``; inside,
                              ``sqs_tdn_merge`` picks the firmware FIFO head or
                              the port for the head, one per cycle, and holds

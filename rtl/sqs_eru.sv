@@ -159,18 +159,18 @@ module sqs_eru
     input logic [NUM_PAR-1:0] i_par_err,
 
     // queue manager: hardware queue commands and their done entries
-    input  logic                     i_hcmd_valid,
-    output logic                     o_hcmd_ready,
-    input  fw_op_e                   i_hcmd_op,
-    input  logic     [HTICKET_W-1:0] i_hcmd_ticket,
-    input  logic     [    QID_W-1:0] i_hcmd_sqid,
-    input  logic     [    QID_W-1:0] i_hcmd_cqid,
-    output logic                     o_hdone_valid,
-    input  logic                     i_hdone_ready,
-    output logic     [HTICKET_W-1:0] o_hdone_ticket,
-    output fw_op_e                   o_hdone_op,
-    output fw_result_e               o_hdone_result,
-    output logic     [    QID_W-1:0] o_hdone_qid,
+    input  logic                       i_hcmd_valid,
+    output logic                       o_hcmd_ready,
+    input  fw_op_e                     i_hcmd_op,
+    input  logic       [HTICKET_W-1:0] i_hcmd_ticket,
+    input  logic       [    QID_W-1:0] i_hcmd_sqid,
+    input  logic       [    QID_W-1:0] i_hcmd_cqid,
+    output logic                       o_hdone_valid,
+    input  logic                       i_hdone_ready,
+    output logic       [HTICKET_W-1:0] o_hdone_ticket,
+    output fw_op_e                     o_hdone_op,
+    output fw_result_e                 o_hdone_result,
+    output logic       [    QID_W-1:0] o_hdone_qid,
 
     // queue manager: controller view
     output ctrl_state_e             o_ctrl_state,
@@ -188,15 +188,15 @@ module sqs_eru
     output logic [QID_W-1:0] o_fevt_qid,
 
     // queue manager: event stream, one entry per log entry
-    output logic                   o_evs_valid,
-    output ev_class_e              o_evs_class,
-    output severity_e              o_evs_sev,
-    output logic                   o_evs_func,
-    output logic       [      4:0] o_evs_src,
-    output logic                   o_evs_qid_valid,
-    output logic       [QID_W-1:0] o_evs_qid,
-    output logic                   o_evs_tag_valid,
-    output logic       [TAG_W-1:0] o_evs_tag
+    output logic                  o_evs_valid,
+    output ev_class_e             o_evs_class,
+    output severity_e             o_evs_sev,
+    output logic                  o_evs_func,
+    output logic      [      4:0] o_evs_src,
+    output logic                  o_evs_qid_valid,
+    output logic      [QID_W-1:0] o_evs_qid,
+    output logic                  o_evs_tag_valid,
+    output logic      [TAG_W-1:0] o_evs_tag
 );
 
   // queue context view
@@ -307,6 +307,7 @@ module sqs_eru
   logic        [QID_ARG_W-1:0]               cmd_cqid;
   logic        [    CID_W-1:0]               cmd_cid;
   logic        [          3:0]               cmd_eng;
+  logic                                      cmd_stale;
   logic                                      fwdone_valid;
   logic                                      fwdone_ready;
   logic        [ TICKET_W-1:0]               fwdone_ticket;
@@ -534,6 +535,7 @@ module sqs_eru
       .i_cmd_cqid          (cmd_cqid),
       .i_cmd_cid           (cmd_cid),
       .i_cmd_eng           (cmd_eng),
+      .i_cmd_stale         (cmd_stale),
       .i_hcmd_valid        (i_hcmd_valid),
       .o_hcmd_ready        (o_hcmd_ready),
       .i_hcmd_op           (i_hcmd_op),
@@ -734,6 +736,7 @@ module sqs_eru
       .o_cmd_cqid       (cmd_cqid),
       .o_cmd_cid        (cmd_cid),
       .o_cmd_eng        (cmd_eng),
+      .o_cmd_stale      (cmd_stale),
       .i_fwdone_valid   (fwdone_valid),
       .o_fwdone_ready   (fwdone_ready),
       .i_fwdone_ticket  (fwdone_ticket),

@@ -12,13 +12,14 @@ module sqs_tdn
     input  logic   [QID_ARG_W-1:0] i_cmd_cqid,
     input  logic   [    CID_W-1:0] i_cmd_cid,
     input  logic   [          3:0] i_cmd_eng,
+    input  logic                   i_cmd_stale,
 
-    input  logic                 i_hcmd_valid,
-    output logic                 o_hcmd_ready,
-    input  fw_op_e               i_hcmd_op,
-    input  logic [HTICKET_W-1:0] i_hcmd_ticket,
-    input  logic [    QID_W-1:0] i_hcmd_sqid,
-    input  logic [    QID_W-1:0] i_hcmd_cqid,
+    input  logic                   i_hcmd_valid,
+    output logic                   o_hcmd_ready,
+    input  fw_op_e                 i_hcmd_op,
+    input  logic   [HTICKET_W-1:0] i_hcmd_ticket,
+    input  logic   [    QID_W-1:0] i_hcmd_sqid,
+    input  logic   [    QID_W-1:0] i_hcmd_cqid,
 
     output logic                       o_hdone_valid,
     input  logic                       i_hdone_ready,
@@ -232,6 +233,7 @@ module sqs_tdn
       .i_cmd_cqid     (i_cmd_cqid),
       .i_cmd_cid      (i_cmd_cid),
       .i_cmd_eng      (i_cmd_eng),
+      .i_cmd_stale    (i_cmd_stale),
       .i_hcmd_valid   (i_hcmd_valid),
       .o_hcmd_ready   (o_hcmd_ready),
       .i_hcmd_op      (i_hcmd_op),
@@ -325,6 +327,7 @@ module sqs_tdn
       .i_cmd_cqid     (take_cqid),
       .i_cmd_cid      (take_cid),
       .i_cmd_eng      (take_eng),
+      .i_cmd_stale    (i_cmd_stale && cmd_take_fw),
       .o_empty        (head_empty),
       .o_claims_slot  (head_claims_slot),
       .o_hw           (head_hw),
@@ -655,7 +658,7 @@ module sqs_tdn
       ((done_load ? done_arb_grant : '0) & hdone_arb_grant) == '0);
   a_slot_cmd_waits_in_fifo :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cmd_take && !i_flush && cmd_needs_slot |-> slot_any_free);
+      cmd_take && !i_flush && !(i_cmd_stale && cmd_take_fw) && cmd_needs_slot |-> slot_any_free);
   a_cmd_held_with_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(

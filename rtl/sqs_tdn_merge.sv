@@ -16,22 +16,23 @@ module sqs_tdn_merge
     input  logic   [QID_ARG_W-1:0] i_cmd_cqid,
     input  logic   [    CID_W-1:0] i_cmd_cid,
     input  logic   [          3:0] i_cmd_eng,
+    input  logic                   i_cmd_stale,
 
     // hardware command port
-    input  logic                 i_hcmd_valid,
-    output logic                 o_hcmd_ready,
-    input  fw_op_e               i_hcmd_op,
-    input  logic [HTICKET_W-1:0] i_hcmd_ticket,
-    input  logic [    QID_W-1:0] i_hcmd_sqid,
-    input  logic [    QID_W-1:0] i_hcmd_cqid,
+    input  logic                   i_hcmd_valid,
+    output logic                   o_hcmd_ready,
+    input  fw_op_e                 i_hcmd_op,
+    input  logic   [HTICKET_W-1:0] i_hcmd_ticket,
+    input  logic   [    QID_W-1:0] i_hcmd_sqid,
+    input  logic   [    QID_W-1:0] i_hcmd_cqid,
 
     // conditions of the teardown sequencer
-    input logic                         i_head_empty,
-    input logic                         i_qf_turn,
-    input logic                         i_fw_credit_ok,
-    input logic                         i_slot_any_free,
-    input logic                         i_decide_ok,
-    input qstate_e [QID_SPAN-1:0]       i_sq_state_all,
+    input logic                   i_head_empty,
+    input logic                   i_qf_turn,
+    input logic                   i_fw_credit_ok,
+    input logic                   i_slot_any_free,
+    input logic                   i_decide_ok,
+    input qstate_e [QID_SPAN-1:0] i_sq_state_all,
 
     // the command taken, to the head
     output logic                   o_take,
@@ -46,17 +47,17 @@ module sqs_tdn_merge
     output logic                   o_needs_slot,
 
     // done entries of hardware commands
-    input  logic                   i_hdone_push,
-    input  logic   [HTICKET_W-1:0] i_hdone_ticket,
-    input  fw_op_e                 i_hdone_op,
-    input  fw_result_e             i_hdone_result,
-    input  logic   [    QID_W-1:0] i_hdone_qid,
-    output logic                   o_hdone_valid,
-    input  logic                   i_hdone_ready,
-    output logic   [HTICKET_W-1:0] o_hdone_ticket,
-    output fw_op_e                 o_hdone_op,
-    output fw_result_e             o_hdone_result,
-    output logic   [    QID_W-1:0] o_hdone_qid
+    input  logic                       i_hdone_push,
+    input  logic       [HTICKET_W-1:0] i_hdone_ticket,
+    input  fw_op_e                     i_hdone_op,
+    input  fw_result_e                 i_hdone_result,
+    input  logic       [    QID_W-1:0] i_hdone_qid,
+    output logic                       o_hdone_valid,
+    input  logic                       i_hdone_ready,
+    output logic       [HTICKET_W-1:0] o_hdone_ticket,
+    output fw_op_e                     o_hdone_op,
+    output fw_result_e                 o_hdone_result,
+    output logic       [    QID_W-1:0] o_hdone_qid
 );
 
   // hardware commands not yet answered on o_hdone, at most one done entry each
@@ -69,33 +70,33 @@ module sqs_tdn_merge
   endfunction
 
   function automatic logic needs_slot(fw_op_e op, logic [QID_ARG_W-1:0] sqid, qstate_e state);
-    return qid_in_range(sqid) && state == Q_ACTIVE
-        && ((op == OP_DELETE_SQ && sqid != '0) || op == OP_ABORT);
+    return qid_in_range(sqid) && state == Q_ACTIVE &&
+        ((op == OP_DELETE_SQ && sqid != '0) || op == OP_ABORT);
   endfunction
 
-  logic                   fw_needs_slot;
-  logic                   hw_needs_slot;
-  logic                   fw_peek_valid_r;
-  logic                   fw_peek_slot_r;
-  logic                   hw_peek_valid_r;
-  logic                   hw_peek_slot_r;
-  logic                   fw_can;
-  logic                   hw_can;
-  logic                   hw_next_r;
-  logic                   fw_take;
-  logic                   hw_take;
-  logic [ QID_ARG_W-1:0] hw_sqid;
-  logic [ QID_ARG_W-1:0] hw_cqid;
+  logic                 fw_needs_slot;
+  logic                 hw_needs_slot;
+  logic                 fw_peek_valid_r;
+  logic                 fw_peek_slot_r;
+  logic                 hw_peek_valid_r;
+  logic                 hw_peek_slot_r;
+  logic                 fw_can;
+  logic                 hw_can;
+  logic                 hw_next_r;
+  logic                 fw_take;
+  logic                 hw_take;
+  logic [QID_ARG_W-1:0] hw_sqid;
+  logic [QID_ARG_W-1:0] hw_cqid;
 
   // hardware done credit
-  logic [    HOUT_W-1:0] hout_r;
-  logic [    HOUT_W-1:0] hout_nxt;
-  logic                   hcredit_ok_r;
-  logic                   awake_r;
-  logic                   hdone_take;
-  logic                   hdone_push_ready;
-  logic [ HDONE_W-1:0]   hdone_data;
-  logic [    HOUT_W-1:0] unused_hdone_count;
+  logic [   HOUT_W-1:0] hout_r;
+  logic [   HOUT_W-1:0] hout_nxt;
+  logic                 hcredit_ok_r;
+  logic                 awake_r;
+  logic                 hdone_take;
+  logic                 hdone_push_ready;
+  logic [  HDONE_W-1:0] hdone_data;
+  logic [   HOUT_W-1:0] unused_hdone_count;
 
   // the port's QIDs widened to the command argument width
   always_comb begin
@@ -129,7 +130,8 @@ module sqs_tdn_merge
   // A source can be taken when the head is free, its done entry has room, and
   // either a slot is free or the command is known not to need one.
   assign fw_can = i_head_empty && !i_qf_turn && i_fw_credit_ok
-      && (i_flush || i_slot_any_free || (fw_peek_valid_r && i_decide_ok && !fw_peek_slot_r));
+      && (i_flush || i_cmd_stale || i_slot_any_free
+          || (fw_peek_valid_r && i_decide_ok && !fw_peek_slot_r));
   assign hw_can = i_head_empty && !i_qf_turn && hcredit_ok_r
       && (i_flush || i_slot_any_free || (hw_peek_valid_r && i_decide_ok && !hw_peek_slot_r));
 
@@ -205,11 +207,15 @@ module sqs_tdn_merge
   a_hcmd_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_hcmd_valid && !o_hcmd_ready |=> i_hcmd_valid
-      && $stable({i_hcmd_op, i_hcmd_ticket, i_hcmd_sqid, i_hcmd_cqid}));
+      && $stable(
+      {i_hcmd_op, i_hcmd_ticket, i_hcmd_sqid, i_hcmd_cqid}
+  ));
   a_hdone_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hdone_valid && !i_hdone_ready |=> o_hdone_valid
-      && $stable({o_hdone_ticket, o_hdone_op, o_hdone_result, o_hdone_qid}));
+      && $stable(
+      {o_hdone_ticket, o_hdone_op, o_hdone_result, o_hdone_qid}
+  ));
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fw_take && hw_take));
   a_hdone_push_room :

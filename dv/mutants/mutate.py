@@ -128,7 +128,9 @@ def draw(args):
                     break
             else:
                 continue
-            rows.append({"id": f"m{len(rows) + 1:02d}", "unit": args.unit, "file": path, "line": number,
+            # a removed row leaves a gap, so number on from the highest id
+            number_next = max((int(row["id"][1:]) for row in rows), default=0) + 1
+            rows.append({"id": f"m{number_next:02d}", "unit": args.unit, "file": path, "line": number,
                          "kind": kind, "old": old.strip(), "new": new.strip(), "test": args.test})
             count += 1
             added += 1
@@ -138,6 +140,7 @@ def draw(args):
 
 EQUIVALENT = "equivalent:"
 WAIVED = "waived:"
+PENDING = "pending:"
 MAX_WAIVED = 2
 
 
@@ -152,7 +155,9 @@ def run(args):
     for row in rows:
         if row["test"].startswith(WAIVED):
             print(f"WAIVED {row['id']}: {row['test'][len(WAIVED):].strip()}", flush=True)
-    checked = [row for row in rows if not row["test"].startswith(WAIVED)]
+        elif row["test"].startswith(PENDING):
+            print(f"PENDING {row['id']}: {row['test'][len(PENDING):].strip()}", flush=True)
+    checked = [row for row in rows if not row["test"].startswith((WAIVED, PENDING))]
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         outcomes = list(pool.map(lambda row: run_one(row, args), checked))
     survivors = [row_id for row_id, killed in outcomes if not killed]

@@ -139,6 +139,17 @@ layout repair; synthesis trades spare time for area, so a met clock shows a
 small slack. Cells, registers and area by unit are in
 [syn/README.rst](syn/README.rst).
 
+The SR-IOV queue manager `sqs_vqm` is synthesized alone with its own
+constraints (`make synth SYNTH_TOP=sqs_vqm SYNTH_F=rtl/sqs_vqm.f
+SYNTH_SDC=syn/sqs_vqm.sdc` and the sizes below). It meets 1.875 ns at every
+shipped size.
+
+| sizes (tags/queues/VFs) | size arguments | slack | area | cells | registers |
+| --- | --- | --- | --- | --- | --- |
+| 1024/64/15 | `NUM_TAGS=1024 NUM_IOQ=64 NUM_VF=15` | 5 ps | 13,004.0 um2 | 106,240 | 18,770 |
+| 64/1/1 | `NUM_TAGS=64 NUM_IOQ=1 NUM_VF=1` | 4 ps | 1,849.4 um2 | 13,489 | 3,524 |
+| 4096/128/63 | `NUM_TAGS=4096 NUM_IOQ=128 NUM_VF=63` | 19 ps | 34,690.7 um2 | 297,877 | 45,988 |
+
 | sizes (tags/queues/engines) | make command | slack | area | cells | registers | macros |
 | --- | --- | --- | --- | --- | --- | --- |
 | 1024/64/4 | `make synth` | 5 ps | 25,061.4 um2 | 145,256 | 31,017 | 22 |
@@ -157,10 +168,14 @@ because the whole block is far past the 40,000 cells that a layout run takes
 here. `sqs_tag` runs at 1024/16/4 (all 1,024 entries and its 22 macros, a
 quarter of the queues) and `sqs_dmq` at 1024/64/3, because each is past
 40,000 cells alone at the default sizes; the other five units run at the
-default sizes. Six units route with no DRC violation and no negative setup or
-hold slack at the slow and fast corners at 1.875 ns, and every routed netlist,
-`sqs_tag`'s included, is proved equal to its RTL. `sqs_tag` does not route
-clean (see the known issues). The figures of each unit are in
+default sizes. Every unit routes with no DRC violation and no negative setup
+or hold slack at the slow and fast corners at 1.875 ns, and every routed
+netlist is proved equal to its RTL. The 22 macros of `sqs_tag` are placed in
+columns by a script of the layout settings, with their pin edges clear of
+other macros and of the power straps, because the placer's own floorplans
+left hundreds of router violations at those edges. A single macro with a
+register on every pin (`make pnr-sqs_ram_tile`) routes clean with the same
+settings. The figures of each unit and the floorplan of the table are in
 [syn/README.rst](syn/README.rst).
 
 | unit | size | cells | WC setup / hold | BC setup / hold | DRC | equivalence |
@@ -171,7 +186,7 @@ clean (see the known issues). The figures of each unit are in
 | sqs_qctx | 1024/64/4 | 12,399 | 670.0 / 34.8 ps | 790.6 / 20.5 ps | 0 | proved |
 | sqs_evt | 1024/64/4 | 34,185 | 359.4 / 30.6 ps | 631.4 / 11.5 ps | 0 | proved |
 | sqs_dmq | 1024/64/3 | 38,745 | 761.4 / 20.0 ps | 832.2 / 9.2 ps | 0 | proved |
-| sqs_tag | 1024/16/4 | 45,687 | 298.5 / 44.1 ps (placement estimate) | 561.5 / 12.6 ps (placement estimate) | 403 | proved |
+| sqs_tag | 1024/16/4 | 46,388 | 333.7 / 45.1 ps | 622.1 / 15.4 ps | 0 | proved |
 
 `make formal` proves at 4 tags, 2 queues and 1 engine per direction that the
 in-flight table keeps its per-queue lists consistent, ends every command
@@ -204,32 +219,30 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
 
 ## Known issues
 
-- `make pnr-sqs_tag` fails, so `make pnr` stops at that unit (`make -k pnr`
-  runs the others). At 1024/16/4 the router leaves 403 violations, 42 of them
-  shorts, at the M4 pin edges of the 22 fakeregfile_128x64 macros, whose
-  signal pins sit 0.024 um from the macro's own M4 power rails. This is the
-  best of six floorplans tried. The shorts make extraction refuse the layout,
-  so its slacks are placement estimates.
-- A RESET_ENGINE whose engine never raises or never lowers its reset done, or
-  never lowers its quiesce acknowledge, waits until a controller reset. Only
-  the controller sequence has timeouts on those waits.
-- The specification leaves open the result of a RESET_ENGINE pushed while a
-  controller reset sequence runs, and of one taken in the cycle a normal
-  shutdown starts; the tests accept any result there.
-- `sqs_dmq` indexes its busy-report registers past their end when NUM_DMA is
-  not a power of two (synthesis warns at 3). The shipped sizes 1, 4 and 8 are
-  not affected.
-- The reference model cannot see the table's output buffers. After two error
-  reports of one engine meet while those outputs are busy, it accepts a
-  controller-fatal event for the rest of the run.
+- The specification leaves open whether the second of two error reports of one
+  engine loses its action while a cancel, release or completion output is
+  busy, because the room in those outputs is not seen at the ports. The tests
+  accept either outcome in the 9 cycles in which its fatal event is due.
+- After 17 tap events within 64 cycles the reference model accepts a
+  controller-fatal event until the next controller reset. No rule of the
+  specification calls for it, and the error tests pass at seed 1 without it.
 - The fatal fence latency is measured with one error at a time, at the default
   sizes only, and the table's insert and unlink rate on one queue with every
   output ready.
-- The top-level test `eru_rst_n` stops its models one clock edge before it
-  idles the inputs, a pattern that made another test fail in Verilator. It
-  passes in both simulators today only by event order.
-- The specification does not say what an APB access does that spans
-  `i_rst_n`. Such an access trips the assertion `a_addr_stable`.
+- `sqs_vqm` meets 533 MHz at its three shipped sizes only by the layout
+  repair estimate of synthesis (4 to 19 ps). Its netlist as written misses by
+  276 ps at 1024/64/15, 309 ps at 64/1/1 and 357 ps at 4096/128/63, at the
+  32-bit counters of `sqs_vqm_csr` and the shutdown timers of `sqs_vqm_fn`.
+  The fetch scheduler alone, at 63 VFs, 128 I/O queues and 1024 tags, meets
+  with 47 ps by the estimate, and its written netlist misses by 178 ps, from
+  the picked function through the owner match of the SQ pick to its
+  round-robin mask.
+- A new function minimum reaches the scheduler's free pool two cycles after
+  it is written. Minimums change only while their function is quiet, but a
+  grant to another function in those two cycles may use slots just reserved.
+- After a queue clear the scheduler clamps at zero the counts that returns and
+  releases of older grants would take below it. Its assertions on count wraps
+  are relaxed from the clear until the next grant.
 - CI takes about 34 minutes on 8 cores, beyond the half hour aimed at.
   `make coverage` alone takes 20 minutes, 14 of them to compile the
   Verilator build at 4,096 tags, 128 queues and 8 engines per direction.
@@ -242,10 +255,9 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
   out for a VF that is now FAILED, and CC.EN falling in FAILED, which takes a
   single cycle, does not delete that queue.
 - The unit tests of `sqs_vqm_fn` and `sqs_vqm_cmd` run at the default sizes
-  only, and the timing of both units has not yet been measured by synthesis.
-- The system tests of the SR-IOV queue manager (`vqm_*` in `dv/tests.list`)
-  fail while `sqs_vqm_sched` is still the port skeleton, whose outputs are
-  undriven.
+  only. `sqs_vqm_host`, `sqs_vqm_map`, `sqs_vqm_csr` and `sqs_vqm_cpl` have
+  no unit test; the doorbell path, the function table writes and the
+  registers of `sqs_vqm` are simulated only by the system tests `vqm_*`.
 - Every `vqm_*` test also fails the reset check of its interface: `sqs_vqm`
   holds `o_fevt_ready` high while `i_rst_n` is low, and raises `o_apb_pready`,
   `o_hw_ready`, `o_cqe_ready` and `o_hdone_ready` after the first clock edge
