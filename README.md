@@ -258,11 +258,6 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
   only. `sqs_vqm_host`, `sqs_vqm_map`, `sqs_vqm_csr` and `sqs_vqm_cpl` have
   no unit test; the doorbell path, the function table writes and the
   registers of `sqs_vqm` are simulated only by the system tests `vqm_*`.
-- Every `vqm_*` test also fails the reset check of its interface: `sqs_vqm`
-  holds `o_fevt_ready` high while `i_rst_n` is low, and raises `o_apb_pready`,
-  `o_hw_ready`, `o_cqe_ready` and `o_hdone_ready` after the first clock edge
-  that samples `i_rst_n` high, where the specification wants every ready
-  output low.
 - `vqm_meet_ctrl_reset_vf_reset` fails because `sqs_vqm` offers a teardown's
   DELETE_SQ on `o_hcmd` in the cycle after the queue clear of a controller
   reset has ended that teardown.
