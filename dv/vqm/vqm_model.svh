@@ -7,6 +7,7 @@ class vqm_fw_cmd;
   int size;
   int result;
   bit either;
+  longint taken_at;
   bit complete;
   longint done_cycle;
 endclass
@@ -319,6 +320,17 @@ class vqm_model;
       slots = room + pool - use_count;
     end
     return (slots < 0) ? 0 : slots;
+  endfunction
+
+  // credits never pass the zero-based size, also for returns after a queue clear
+  function void return_credits(int cq, int amount);
+    credits[cq] += amount;
+    if (credits[cq] > cq_size[cq]) begin
+      if (cycle - q_clear_at > 5000 && cq_live[cq]) begin
+        error($sformatf("CQ %0d: %0d credits, above its size %0d", cq, credits[cq], cq_size[cq]));
+      end
+      credits[cq] = cq_size[cq];
+    end
   endfunction
 
   function void count_event(count_e kind, bit maybe = 1'b0);
@@ -663,7 +675,8 @@ class vqm_model;
         if (state[f] != FN_RESETTING && !recent(state_changed[f])) begin
           error($sformatf("engine %s while VF %0d is in %s", what, f, state[f].name()));
         end else if (!sq_live[entry.qid] || sq_dying[entry.qid]) begin
-          error($sformatf("engine %s of an SQ that does not exist or is being deleted (queue clear at cycle %0d)", what, q_clear_at));
+          error($sformatf("engine %s of an SQ that does not exist or is being deleted (queue clear at cycle %0d, controller %s since cycle %0d, offered from cycle %0d)",
+                          what, q_clear_at, ctrl.name(), ctrl_changed, hcmd_offer_at));
         end else if (fw_out[f] > 0 || enable_out[f] > 0) begin
           error($sformatf("engine %s with %0d firmware and %0d enable commands of VF %0d outstanding", what,
                           fw_out[f], enable_out[f], f));
@@ -760,6 +773,7 @@ class vqm_model;
         fail_command(cmd, RES_INVALID);
       end else begin
         cmd.either = uncertain(cmd.fn) || recent(state_changed[cmd.fn], 3);
+        cmd.taken_at = cycle;
         expected_fw.push_back(cmd);
       end
     end
@@ -982,7 +996,7 @@ class vqm_model;
     if (dropped > 0) begin
       count_event(CNT_FETCH_DROP);
       set_inflight(f, -dropped);
-      credits[sq_cq[pq]] += dropped;
+      return_credits(sq_cq[pq], dropped);
     end
   endfunction
 
@@ -994,7 +1008,7 @@ class vqm_model;
     end
     count_event(CNT_INS_REFUSE);
     set_inflight(owner(pq), -1);
-    credits[sq_cq[pq]] += 1;
+    return_credits(sq_cq[pq], 1);
   endfunction
 
   // a completion taken from sqs_eru waits in the first stage, then is dropped or moves on
@@ -1038,7 +1052,7 @@ class vqm_model;
     drops++;
     count_event(CNT_CPL_DROP);
     set_inflight(cpl.fn, -1);
-    credits[cpl.cq] += 1;
+    return_credits(cpl.cq, 1);
   endfunction
 
   function void completion_offer();

@@ -297,6 +297,26 @@
         done_list[index].result = RES_REFUSED;
       end
     end
+    // a command that wins the merge while the controller is not running ends FLUSHED
+    if (index < 0 && data[30:28] == RES_FLUSHED) begin
+      foreach (expected_fw[i]) begin
+        if (index < 0 && expected_fw[i].ticket == data[7:0] && ctrl_changed >= expected_fw[i].taken_at) begin
+          expected_fw[i].result = RES_FLUSHED;
+          expected_fw[i].complete = 1;
+          expected_fw[i].done_cycle = cycle;
+          expected_fw.delete(i);
+          foreach (done_list[k]) begin
+            if (done_list[k].ticket == data[7:0] && !done_list[k].complete) begin
+              index = k;
+            end
+          end
+        end
+      end
+      if (index >= 0) begin
+        done_list[index].complete = 1;
+        done_list[index].result = RES_FLUSHED;
+      end
+    end
     if (index < 0) begin
       error($sformatf("DONE entry 0x%08h matches no finished command", data));
       return;
