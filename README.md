@@ -258,8 +258,10 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
   only. `sqs_vqm_host`, `sqs_vqm_map`, `sqs_vqm_csr` and `sqs_vqm_cpl` have
   no unit test; the doorbell path, the function table writes and the
   registers of `sqs_vqm` are simulated only by the system tests `vqm_*`.
-- `vqm_meet_ctrl_reset_vf_reset` fails because `sqs_vqm` offers a teardown's
-  DELETE_SQ on `o_hcmd` in the cycle after the queue clear of a controller
-  reset has ended that teardown.
+- `vqm_meet_ctrl_reset_vf_reset` fails because `sqs_vqm` first offers a
+  teardown's DELETE_SQ on `o_hcmd` in the cycle after the one in which the
+  controller state left READY and the queue clear ended that teardown. A
+  command that wins the merge then should end FLUSHED without reaching
+  Squaresail-ERU.
 - The system testbench of the queue manager does not run the reference model
   of Squaresail-ERU, which does not model the hardware command port yet.
