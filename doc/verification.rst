@@ -229,7 +229,7 @@ stream is compared with the LOG_WPTR reads and with the log entry at its index.
 The ``eru_vqm_port_*`` tests drive the ports through the queue manager model of
 the testbench:
 
-================================ ====================================================
+================================ =============================================
 test                             stimulus
 ================================ ====================================================
 ``eru_vqm_port_ops``             each op of the hardware port alone, with every result
@@ -261,3 +261,31 @@ test                             stimulus
 ``eru_vqm_port_evs``             one event of each kind of source, and parity bursts
                                  that lose log entries, compared with the log
 ================================ ====================================================
+=======
+SR-IOV queue manager
+--------------------
+
+``sqs_vqm`` is verified in a system testbench with the real ``sqs_eru``, in
+``dv/vqm``. The neighbor models of the top-level testbench are reused, and
+host drivers per function, a fetch engine that takes grants and a CQ post
+engine take the place of those that the queue manager now faces. A
+transaction-level reference model written from the queue manager's interface
+specification checks every output and register read, and grants against the
+limits rather than in order. Isolation between functions, one completion per
+fetched command and the counts after each function reset are checked beside
+it. The tests cover the register and command checks, every VF state change,
+each row of the table of requests that meet, the design review rows 14 to 18,
+``i_rst_n`` and random resets at 1, 15 and 63 VFs. The four targets print
+figures that the targets list bounds.
+
+========================= ====================== ==============
+figure                    test                   bound
+========================= ====================== ==============
+doorbell_rate             vqm_target_doorbell    at least 1
+share_error_equal         vqm_target_shares      at most 5 %
+share_error_weighted      vqm_target_shares      at most 5 %
+flr_ack_after_bursts      vqm_target_flr         at most 1,000
+isolation_completions     vqm_target_isolation   within 3 %
+isolation_p99             vqm_target_isolation   within 10 %
+========================= ====================== ==============
+

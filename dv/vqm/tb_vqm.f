@@ -1,0 +1,8 @@
++incdir+.
++incdir+../tb
+../tb/sqs_eru_if.sv
+sqs_vqm_if.sv
+../tb/sqs_tb_pkg.sv
+vqm_tb_pkg.sv
+vqm_tests_pkg.sv
+tb_vqm.sv
