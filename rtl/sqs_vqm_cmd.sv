@@ -202,7 +202,7 @@ module sqs_vqm_cmd
   logic                                             hdone_ready_r;
   logic                                             awake_r;
   logic                                             hdone_fire;
-  logic                                             ctrl_ok_r;
+  logic                                             ctrl_ok;
   logic                                             local_r;
   logic       [          HTICKET_W-1:0]             local_ticket_r;
   logic       [          HTICKET_W-1:0]             done_ticket;
@@ -384,16 +384,15 @@ module sqs_vqm_cmd
   // queue clear ends the teardown or enable that sent them.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ctrl_ok_r      <= 1'b0;
       local_r        <= 1'b0;
       local_ticket_r <= '0;
     end else begin
-      ctrl_ok_r      <= i_ctrl_state inside {CST_READY, CST_SHN_WAIT, CST_SHN_DONE};
-      local_r        <= (fwq_take || eng_take) && !ctrl_ok_r;
+      local_r        <= (fwq_take || eng_take) && !ctrl_ok;
       local_ticket_r <= tkt_free;
     end
   end
 
+  assign ctrl_ok   = i_ctrl_state inside {CST_READY, CST_SHN_WAIT, CST_SHN_DONE};
   assign slot_free = (!hcmd_valid_r || i_hcmd_ready) && tkt_any_free && !local_r;
   assign pick_eng  = eng_valid && (!fwq_valid_r || last_fw_r);
   assign fwq_take  = slot_free && fwq_valid_r && !pick_eng;
@@ -408,7 +407,7 @@ module sqs_vqm_cmd
       if (fwq_take || eng_take) begin
         last_fw_r <= fwq_take;
       end
-      if ((fwq_take || eng_take) && ctrl_ok_r) begin
+      if ((fwq_take || eng_take) && ctrl_ok) begin
         hcmd_valid_r <= 1'b1;
       end else if (hcmd_fire) begin
         hcmd_valid_r <= 1'b0;
@@ -419,12 +418,12 @@ module sqs_vqm_cmd
   // only a command that is sent loads the offer, since a locally flushed one
   // may be taken in the cycle the offer before it is taken
   always_ff @(posedge i_clk) begin
-    if (eng_take && ctrl_ok_r) begin
+    if (eng_take && ctrl_ok) begin
       hcmd_r <= '{op: eng_head.op, pq: eng_head.pq, cq: eng_head.cq, size: eng_head.size};
-    end else if (fwq_take && ctrl_ok_r) begin
+    end else if (fwq_take && ctrl_ok) begin
       hcmd_r <= '{op: fwq_r.op, pq: fwq_r.pq, cq: fwq_r.cq, size: fwq_r.size};
     end
-    if ((fwq_take || eng_take) && ctrl_ok_r) begin
+    if ((fwq_take || eng_take) && ctrl_ok) begin
       hcmd_ticket_r <= tkt_free;
     end
   end

@@ -249,19 +249,9 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
   A machine with 2 cores will take several times as long.
 - Four lines and seven branches of the RTL are not reached by any test; they
   are listed in [doc/coverage.rst](doc/coverage.rst).
-- In `sqs_vqm`, an engine command of a VF that is still in the command path
-  when a controller reset of Squaresail-ERU ends the VF's reset is handed over
-  later. If the reset sequence has already ended by then, a create is carried
-  out for a VF that is now FAILED, and CC.EN falling in FAILED, which takes a
-  single cycle, does not delete that queue.
 - The unit tests of `sqs_vqm_fn` and `sqs_vqm_cmd` run at the default sizes
   only. `sqs_vqm_host`, `sqs_vqm_map`, `sqs_vqm_csr` and `sqs_vqm_cpl` have
   no unit test; the doorbell path, the function table writes and the
   registers of `sqs_vqm` are simulated only by the system tests `vqm_*`.
-- `vqm_meet_ctrl_reset_vf_reset` fails because `sqs_vqm` first offers a
-  teardown's DELETE_SQ on `o_hcmd` in the cycle after the one in which the
-  controller state left READY and the queue clear ended that teardown. A
-  command that wins the merge then should end FLUSHED without reaching
-  Squaresail-ERU.
 - The system testbench of the queue manager does not run the reference model
   of Squaresail-ERU, which does not model the hardware command port yet.
