@@ -253,5 +253,8 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
   only. `sqs_vqm_host`, `sqs_vqm_map`, `sqs_vqm_csr` and `sqs_vqm_cpl` have
   no unit test; the doorbell path, the function table writes and the
   registers of `sqs_vqm` are simulated only by the system tests `vqm_*`.
+- In `sqs_vqm`, the FN_FATAL interrupt and counter miss a VF whose fatal
+  teardown is ended by the queue clear of a controller reset. The VF still
+  ends in FAILED.
 - The system testbench of the queue manager does not run the reference model
   of Squaresail-ERU, which does not model the hardware command port yet.
