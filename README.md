@@ -9,11 +9,17 @@ It tears down one queue while the others run, cancels single commands, and
 quiesces and resets the fetch, data, CQ post and MSI-X engines in a fixed
 order without cutting an AXI transaction. It moves no data itself.
 
-This is release 1.0. The ports, registers and rules are specified in
+This is release 1.1. The ports, registers and rules are specified in
 [doc/interface.rst](doc/interface.rst), the faults found when the architecture
 was reviewed in [doc/design_review.rst](doc/design_review.rst), the test plan
 in [doc/verification.rst](doc/verification.rst), and the firmware's register
 map in [sw/sqs_eru_regs.h](sw/sqs_eru_regs.h).
+
+The repository also holds its companion, the SR-IOV queue manager `sqs_vqm`
+(see [below](#sr-iov-queue-manager)), which presents one PF and up to 63 VFs
+over one Squaresail-ERU. It is specified in
+[doc/vqm_interface.rst](doc/vqm_interface.rst), with its register map in
+[sw/sqs_vqm_regs.h](sw/sqs_vqm_regs.h).
 
 ## Block diagram
 
@@ -61,6 +67,64 @@ map in [sw/sqs_eru_regs.h](sw/sqs_eru_regs.h).
 - Event capture from the AXI taps, parity flags and watchdogs, a firmware
   severity table, and a 64-entry timestamped log.
 
+## SR-IOV queue manager
+
+`sqs_vqm` makes the controller appear as one physical function and NUM_VF
+virtual functions (15 by default, 1 to 63), each with its own controller
+registers, admin queue and I/O queues, while the queues, the in-flight table
+and the engines of Squaresail-ERU stay shared. It owns every doorbell,
+translates function queue numbers to physical queues, schedules fetch fairly
+across functions, keeps one function from using the slots and CQ space of
+another, and resets one VF while the others run. It moves no data.
+
+```
+ host writes (every function)          APB4 (firmware)
+        |                                    |
+  +-----v------+  PF registers   +-----------v-----------+
+  | sqs_vqm_   |---------------->| sqs_vqm_csr           |
+  | host       |  to sqs_eru     | registers, error FIFO |
+  | VF regs,   |                 +--+--------+--------+--+
+  | doorbells  |                    |        |        |
+  +--+-----+---+   +-------------+  |  +-----v-----+  |
+     |tails|heads  | sqs_vqm_map |<-+  | sqs_vqm_  |<-+ firmware queue commands
+     |     |       | functions,  |     | cmd       |----> hardware commands of sqs_eru
+  +--v-----+---+   | ranges,     |     | checks,   |<---- done entries
+  | sqs_vqm_   |   | owners      |     | tickets,  |
+  | sched      |   +-------------+     | queues    |
+  | DRR grants,|                       +-----^-----+
+  | slots,     |--> fetch grants             | deletes, creates
+  | credits    |<-- fetch returns      +-----+-----+
+  +-----^------+                       | sqs_vqm_fn|<-- VF FLR, CC of each VF,
+        | releases                     | VF states,|    events of sqs_eru
+  +-----+------+                       | function  |--> VF CSTS, FLR acknowledge,
+  | sqs_vqm_   |<-- completions of     | reset     |    admin contexts
+  | cpl        |    sqs_eru            +-----------+
+  |            |--> CQ post engine, drops reported to sqs_eru
+  +------------+
+```
+
+- Function table with a contiguous range of physical queues per function,
+  checked on every write (no overlap, only while the function is quiet), and
+  the owner of every physical queue for the reverse translation.
+- Doorbells of every function at one write per cycle, with Invalid Doorbell
+  Register and Invalid Doorbell Write Value records in an 8-entry error FIFO,
+  and CQ heads never past the posted tail.
+- One fetch grant per cycle of 1 to 8 entries: deficit round robin over
+  functions with weights 1 to 255, admin SQ first inside a function, and every
+  grant within the owner's slots (a reserved minimum, a shared pool and a cap)
+  and the bound CQ's credits.
+- VF controller states for enable, disable, normal and abrupt shutdown, FLR,
+  offline and fatal events, with a function-reset engine that deletes a VF's
+  queues through the hardware command port while the other functions run,
+  and drops the VF's completions from the first cycle of its reset.
+- Containment: a CQ post or MSI-X error of a VF makes that VF fatal instead of
+  the whole controller.
+
+The block is tested at the system level with the real Squaresail-ERU
+(`dv/vqm`, [dv/vqm/README.rst](dv/vqm/README.rst)) and has unit tests of its
+scheduler, function and command units. Its line and branch coverage, formal
+proofs and layout are not yet done.
+
 ## Use
 
 ```
@@ -96,8 +160,14 @@ direction). The size extremes run in CI too: 64 tags in most of the table's
 tests and several top-level ones, 4,096 tags with 128 queues and 8 engines per
 direction in a random and a queue test at the top and in the table's random
 test, and 64 tags with 1 queue and 1 engine per direction in random, reset and
-engine-reset tests. Lint and elaboration cover five size sets. Every test also
-runs in Verilator under `make coverage`, with the same seeds and checks.
+engine-reset tests. Lint and elaboration cover six size sets of
+Squaresail-ERU and the three shipped sizes of `sqs_vqm` (1024/64/15, 64/1/1
+and 4096/128/63 as tags/queues/VFs). The tests of `sqs_vqm` are the unit tests
+of its scheduler, function and command units (`dv/unit`) and the system tests
+`vqm_*` with the real Squaresail-ERU, its neighbor models and a reference
+model of the queue manager (`dv/vqm`), at 15 VFs and, in a random and a smoke
+test, at 1 and 63 VFs. Every test of Squaresail-ERU also runs in Verilator
+under `make coverage`, with the same seeds and checks.
 
 The tests that measure the targets of the requirements are in the list too.
 A test prints each figure it measures as a line `FIGURE name value unit`, and
@@ -132,6 +202,23 @@ measured in both runs:
 | --- | --- | --- |
 | baseline | 297.1 cycles | 954 cycles |
 | 8 queues deleted and recreated | 285.3 cycles | 767 cycles |
+
+Targets of the SR-IOV queue manager, measured by `make test` (seed 1, 1,024
+tags, 64 I/O queues, 15 VFs) with the real Squaresail-ERU and the same host
+memory model. The conditions of each test are in
+[dv/vqm/README.rst](dv/vqm/README.rst).
+
+| target | test | requirement | measured |
+| --- | --- | --- | --- |
+| doorbell writes taken, sustained | `vqm_target_doorbell` | 1 per cycle | 1.00 per cycle |
+| completion shares against weight shares, every function backlogged, equal weights | `vqm_target_shares` | within 5% | 0.38% |
+| the same with weights 1, 2, 4 and 8 repeated | `vqm_target_shares` | within 5% | 0.83% |
+| VF FLR acknowledge after the last burst of its commands ends, 8 I/O queue pairs, 256 commands in flight | `vqm_target_flr` | 1,000 cycles | 97 cycles |
+| completions of the PF and 10 VFs while 4 VFs are reset by FLR and a fifth stops reading its CQ, against a baseline | `vqm_target_isolation` | within 3% | 2.18% |
+| 99th-percentile command latency of the same functions, against the baseline | `vqm_target_isolation` | within 10% | 6.87% lower |
+
+The fetch scheduler's unit test measures 1.000 grants per cycle
+(`vqm_sched`).
 
 Synthesis on ASAP7 (slow corner, 1.875 ns), measured by `make synth` at each
 shipped size on the RTL of this release. The slack is the estimate after
