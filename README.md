@@ -233,9 +233,9 @@ shipped size.
 
 | sizes (tags/queues/VFs) | size arguments | slack | area | cells | registers |
 | --- | --- | --- | --- | --- | --- |
-| 1024/64/15 | `NUM_TAGS=1024 NUM_IOQ=64 NUM_VF=15` | 5 ps | 13,004.0 um2 | 106,240 | 18,770 |
-| 64/1/1 | `NUM_TAGS=64 NUM_IOQ=1 NUM_VF=1` | 4 ps | 1,849.4 um2 | 13,489 | 3,524 |
-| 4096/128/63 | `NUM_TAGS=4096 NUM_IOQ=128 NUM_VF=63` | 19 ps | 34,690.7 um2 | 297,877 | 45,988 |
+| 1024/64/15 | `NUM_TAGS=1024 NUM_IOQ=64 NUM_VF=15` | 6 ps | 13,048.2 um2 | 107,310 | 18,774 |
+| 64/1/1 | `NUM_TAGS=64 NUM_IOQ=1 NUM_VF=1` | 12 ps | 1,846.5 um2 | 13,581 | 3,528 |
+| 4096/128/63 | `NUM_TAGS=4096 NUM_IOQ=128 NUM_VF=63` | 32 ps | 34,676.9 um2 | 300,257 | 45,994 |
 
 | sizes (tags/queues/engines) | make command | slack | area | cells | registers | macros |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -317,13 +317,10 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
   sizes only, and the table's insert and unlink rate on one queue with every
   output ready.
 - `sqs_vqm` meets 533 MHz at its three shipped sizes only by the layout
-  repair estimate of synthesis (4 to 19 ps). Its netlist as written misses by
-  276 ps at 1024/64/15, 309 ps at 64/1/1 and 357 ps at 4096/128/63, at the
-  32-bit counters of `sqs_vqm_csr` and the shutdown timers of `sqs_vqm_fn`.
-  The fetch scheduler alone, at 63 VFs, 128 I/O queues and 1024 tags, meets
-  with 47 ps by the estimate, and its written netlist misses by 178 ps, from
-  the picked function through the owner match of the SQ pick to its
-  round-robin mask.
+  repair estimate of synthesis (6 to 32 ps). Its netlist as written misses by
+  342 ps at 1024/64/15, 260 ps at 64/1/1 and 354 ps at 4096/128/63, worst at
+  the shutdown timers of `sqs_vqm_fn` and the 32-bit counters of
+  `sqs_vqm_csr` (`make synth SYNTH_TOP=sqs_vqm ...`, syn/README.rst).
 - A new function minimum reaches the scheduler's free pool two cycles after
   it is written. Minimums change only while their function is quiet, but a
   grant to another function in those two cycles may use slots just reserved.
