@@ -537,11 +537,14 @@ module tb_sqs_vqm_cmd;
     fn_base[3] = PQ_W'(20);
     fn_cmd_ok = '1;
     fn_cmd_ok[4] = 1'b0;
-    repeat (3) @(posedge clk);
+    repeat (3) begin
+      @(negedge clk);
+      check(!hdone_ready && !hcmd_valid, "ready or valid while i_rst_n is low");
+    end
     rst_n <= 1'b1;
     @(negedge clk);
-    check(!hdone_ready && !hcmd_valid, "ready in the first cycle after reset");
-    idle(2);
+    check(!hdone_ready && !hcmd_valid, "ready or valid after the first edge with i_rst_n high");
+    idle(1);
     check(fw_idle == '1, "fw_idle low after reset");
     test_checks();
     test_queues();
@@ -558,6 +561,11 @@ module tb_sqs_vqm_cmd;
       $fatal(1, "FAIL: %0d errors", errors);
     end
     $finish;
+  end
+
+  initial begin
+    repeat (100000) @(posedge clk);
+    $fatal(1, "FAIL: watchdog");
   end
 
 endmodule

@@ -408,6 +408,15 @@ module tb_sqs_vqm_fn;
     repeat (cycles) @(negedge clk);
   endtask
 
+  // every vf is DISABLED from the first edge that samples i_rst_n low
+  task automatic check_reset_levels(string when);
+    check(!actx_valid && !hcmd_valid && !hdone_ready, {"ready or valid ", when});
+    for (int vf = 1; vf < NUM_FN; vf++) begin
+      check(fn_state[vf] == FN_DISABLED && !db_ok[vf] && !grant_ok[vf] && !cmd_ok[vf]
+            && cpl_drop[vf], $sformatf("fn %0d not DISABLED %s", vf, when));
+    end
+  endtask
+
   task automatic wait_state(int fn, fn_state_e state);
     int waited = 0;
     while (fn_state[fn] != state && waited < TIMEOUT) begin
@@ -809,9 +818,14 @@ module tb_sqs_vqm_fn;
       fn_count[fn] = PQ_CNT_W'(4);
     end
     fn_online = '1;
-    repeat (3) @(posedge clk);
+    repeat (3) begin
+      @(negedge clk);
+      check_reset_levels("while i_rst_n is low");
+    end
     rst_n <= 1'b1;
-    idle(3);
+    @(negedge clk);
+    check_reset_levels("after the first edge with i_rst_n high");
+    idle(1);
     check(fn_state[1] == FN_DISABLED && !flr_ack[0] && !csts_rdy[0], "state after reset");
     test_enable_and_disable();
     test_enable_refused();
