@@ -12,6 +12,7 @@ module tb_sqs_vqm_sched;
   typedef enum int {
     PHASE_RANDOM,
     PHASE_RATE,
+    PHASE_SPARSE,
     PHASE_SHARE
   } phase_e;
 
@@ -174,6 +175,8 @@ module tb_sqs_vqm_sched;
   int sq_outstanding[NUM_PQ];
   int cq_posted[NUM_PQ];
   int delete_wait[NUM_PQ];
+  bit sq_busy[NUM_PQ];
+  bit hold_returns = 1'b0;
   job_t inserting[$];
   job_t returning[$];
   insert_t inserts[$];
@@ -350,6 +353,8 @@ module tb_sqs_vqm_sched;
 
       // grants
       offer = fetch_valid && !(fetch_offer_before && !fetch_taken_before);
+      check(!(offer && events_before.clear), $sformatf(
+            "grant for pq %0d made in the cycle of a queue clear", fetch_pq));
       if (offer) begin
         check_grant();
       end
@@ -465,7 +470,7 @@ module tb_sqs_vqm_sched;
       void'(returning.pop_front());
     end
     fret_valid <= 1'b0;
-    if (returning.size() > 0) begin
+    if (returning.size() > 0 && (!hold_returns || (fret_valid && !fret_ready))) begin
       fret_valid <= 1'b1;
       fret_pq <= PQ_W'(returning[0].pq);
       fret_count <= GCNT_W'(returning[0].count);
@@ -474,7 +479,7 @@ module tb_sqs_vqm_sched;
 
     // inserts, one a cycle
     ins_valid <= 1'b0;
-    if (inserting.size() > 0) begin
+    if (inserting.size() > 0 && !hold_returns) begin
       if (inserting[0].inserts == 0) begin
         returning.push_back(inserting.pop_front());
       end else begin
@@ -500,7 +505,7 @@ module tb_sqs_vqm_sched;
 
     // completions in order of issue, one a cycle
     rel_valid <= 1'b0;
-    if (commands.size() > 0 && commands[0].due <= cycle) begin
+    if (!hold_returns && commands.size() > 0 && commands[0].due <= cycle) begin
       command_t command;
       command = commands.pop_front();
       rel_valid   <= 1'b1;
@@ -514,7 +519,7 @@ module tb_sqs_vqm_sched;
 
     // cq head doorbells
     cq_adv_valid <= 1'b0;
-    if ($urandom_range(0, 99) < adv_pct) begin
+    if (!hold_returns && $urandom_range(0, 99) < adv_pct) begin
       int cq;
       cq = $urandom_range(0, NUM_PQ - 1);
       for (int step = 0; step < NUM_PQ && cq_posted[cq] == 0; step++) begin
@@ -532,7 +537,7 @@ module tb_sqs_vqm_sched;
 
     // sq tail doorbells up to one entry short of the consumed head
     for (int pq = 0; pq < NUM_PQ; pq++) begin
-      if (sq_live[pq] && !sq_dying[pq] && $urandom_range(0, 99) < tail_pct) begin
+      if (sq_busy[pq] && sq_live[pq] && !sq_dying[pq] && $urandom_range(0, 99) < tail_pct) begin
         int size;
         int used;
         int tail;
@@ -627,6 +632,43 @@ module tb_sqs_vqm_sched;
     end
   endtask
 
+  // Clear every queue while grants still flow, as a controller reset of
+  // sqs_eru does. The queue table removes the queues one cycle after the clear.
+  task automatic clear_under_load();
+    hold_returns = 1'b1;
+    run_cycles(8);
+    while (fret_valid) begin
+      run_cycles(1);
+    end
+    @(posedge clk);
+    cycle++;
+    drive_cycle();
+    q_clear <= 1'b1;
+    @(posedge clk);
+    cycle++;
+    q_clear <= 1'b0;
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      sq_live[pq]  <= 1'b0;
+      sq_dying[pq] <= 1'b0;
+    end
+    repeat (4) @(posedge clk);
+    cycle += 4;
+
+    // the fetch engine takes the last grant at the edge of the clear
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      cq_posted[pq] = 0;
+      sq_outstanding[pq] = 0;
+    end
+    inserting.delete();
+    returning.delete();
+    commands.delete();
+    hold_returns = 1'b0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      check(inflight[0][f] == 0, $sformatf("fn %0d count %0d after the clear", f, inflight[0][f]));
+      fn_commands[f] = 0;
+    end
+  endtask
+
   task automatic run_cycles(input int count);
     for (int n = 0; n < count; n++) begin
       @(posedge clk);
@@ -647,6 +689,7 @@ module tb_sqs_vqm_sched;
       sq_outstanding[pq] = 0;
       cq_posted[pq] = 0;
       delete_wait[pq] = 0;
+      sq_busy[pq] = 1'b1;
     end
     for (int f = 0; f < NUM_FN; f++) begin
       fn_commands[f] = 0;
@@ -710,6 +753,29 @@ module tb_sqs_vqm_sched;
     check(real'(rate_grants) / RATE_CYCLES >= RATE_MIN, $sformatf(
           "grant rate %0.3f below %0.2f", real'(rate_grants) / RATE_CYCLES, RATE_MIN));
     drain_and_clear();
+
+    // grant rate with one I/O SQ of each function written and the rest empty
+    phase = PHASE_SPARSE;
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      sq_busy[pq] = 1'b0;
+    end
+    for (int f = 0; f < NUM_FN; f++) begin
+      sq_busy[int'(fn_base[f]) + ((fn_count[f] > 1) ? 1 : 0)] = 1'b1;
+    end
+    gfence <= 1'b0;
+    create_queues(512, 1023, 1000, 4000);
+    run_cycles(200);
+    rate_grants = grants;
+    run_cycles(RATE_CYCLES);
+    rate_grants = grants - rate_grants;
+    $display("FIGURE sched_sparse_grant_rate %0.3f grants/cycle", real'(rate_grants) / RATE_CYCLES);
+    check(real'(rate_grants) / RATE_CYCLES >= RATE_MIN, $sformatf(
+          "grant rate %0.3f below %0.2f with one SQ of each function written",
+          real'(rate_grants) / RATE_CYCLES, RATE_MIN));
+    clear_under_load();
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      sq_busy[pq] = 1'b1;
+    end
 
     // shares with weights 1, 2, 4, 8 and the slots as the bottleneck
     phase = PHASE_SHARE;
