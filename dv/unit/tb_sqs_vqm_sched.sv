@@ -654,7 +654,7 @@ module tb_sqs_vqm_sched;
     repeat (4) @(posedge clk);
     cycle += 4;
 
-    // the fetch engine takes the last grant at the edge of the clear
+    // flushed only now, because the grant offered with the clear is taken at the next edge
     for (int pq = 0; pq < NUM_PQ; pq++) begin
       cq_posted[pq] = 0;
       sq_outstanding[pq] = 0;
