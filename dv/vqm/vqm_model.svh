@@ -807,7 +807,13 @@ class vqm_model;
         hreg_queue.push_back({addr[7:0], data});
       end
     end else begin
-      vf_register(f, addr, data);
+      // VF register writes take effect in order with the doorbells, two cycles after they are taken
+      vqm_dberr_t write;
+      write.fn = f;
+      write.index = addr;
+      write.value = data;
+      db_pending.push_back(write);
+      db_due.push_back(cycle + 2);
     end
   endfunction
 
@@ -866,7 +872,11 @@ class vqm_model;
     while (db_due.size() > 0 && db_due[0] <= cycle) begin
       vqm_dberr_t write = db_pending.pop_front();
       void'(db_due.pop_front());
-      doorbell(write.fn, write.index, write.value);
+      if (write.index >= 32'h1000) begin
+        doorbell(write.fn, write.index, write.value);
+      end else begin
+        vf_register(write.fn, write.index, write.value);
+      end
     end
   endfunction
 
