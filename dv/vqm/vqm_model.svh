@@ -1078,8 +1078,14 @@ class vqm_model;
       end
       cpl_queue.push_back(cpl);
     end
+    // a completion in the pipeline when a queue clear ends its function's reset still comes out
+    if (!pq_open[pq] && ctrl_closed[pq] && recent(q_clear_at, 3)) begin
+      return;
+    end
     if (!pq_open[pq] || !cq_live[pq]) begin
-      error($sformatf("completion offered for CQ %0d, which %s", pq, pq_open[pq] ? "does not exist" : "belongs to a function after its reset"));
+      error($sformatf("completion offered for CQ %0d, which %s (function %0d in %s since cycle %0d)", pq,
+                      pq_open[pq] ? "does not exist" : "belongs to a function after its reset", owner(pq),
+                      (owner(pq) >= 0) ? state[owner(pq)].name() : "-", (owner(pq) >= 0) ? state_changed[owner(pq)] : 0));
       return;
     end
     if (slot != cq_tail[pq]) begin

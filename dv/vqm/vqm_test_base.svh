@@ -111,8 +111,16 @@ class vqm_test;
     end
   endtask
 
+  // a VF left FAILED by a controller reset needs CC.EN cleared before it can be enabled again
   task enable_vf(int fn);
     vqm_fn_host host = env.fn_hosts[fn];
+    bit [31:0] status;
+    bit err;
+    env.vfw.read(fn_reg(fn, FN_STATUS), status, err);
+    if (status[3:0] != FN_DISABLED) begin
+      host.write_cc(32'h0);
+      expect_state(fn, FN_DISABLED);
+    end
     host.set_admin(vf_asqs, vf_acqs, admin_address(fn, 0), admin_address(fn, 1));
     host.write_cc(32'h0000_0001);
     wait_vf_state(fn, 1'b1);
