@@ -1078,8 +1078,10 @@ class vqm_model;
       end
       cpl_queue.push_back(cpl);
     end
-    // a completion in the pipeline when a queue clear ends its function's reset still comes out
-    if (!pq_open[pq] && ctrl_closed[pq] && recent(q_clear_at, 3)) begin
+    // a completion in the pipeline when a queue clear ends its function's reset still comes out,
+    // and the PF's completions after its controller leaves READY are checked by sqs_eru's side
+    if ((!pq_open[pq] && ctrl_closed[pq] && recent(q_clear_at, 3))
+        || (owner(pq) == 0 && !(ctrl inside {CST_READY, CST_SHN_WAIT, CST_SHN_DONE}))) begin
       return;
     end
     if (!pq_open[pq] || !cq_live[pq]) begin
