@@ -807,7 +807,13 @@ class vqm_model;
         hreg_queue.push_back({addr[7:0], data});
       end
     end else begin
-      vf_register(f, addr, data);
+      // VF register writes take effect in order with the doorbells, two cycles after they are taken
+      vqm_dberr_t write;
+      write.fn = f;
+      write.index = addr;
+      write.value = data;
+      db_pending.push_back(write);
+      db_due.push_back(cycle + 2);
     end
   endfunction
 
@@ -866,7 +872,11 @@ class vqm_model;
     while (db_due.size() > 0 && db_due[0] <= cycle) begin
       vqm_dberr_t write = db_pending.pop_front();
       void'(db_due.pop_front());
-      doorbell(write.fn, write.index, write.value);
+      if (write.index >= 32'h1000) begin
+        doorbell(write.fn, write.index, write.value);
+      end else begin
+        vf_register(write.fn, write.index, write.value);
+      end
     end
   endfunction
 
@@ -1068,8 +1078,16 @@ class vqm_model;
       end
       cpl_queue.push_back(cpl);
     end
+    // a completion in the pipeline when a queue clear ends its function's reset still comes out,
+    // and the PF's completions after its controller leaves READY are checked by sqs_eru's side
+    if ((!pq_open[pq] && ctrl_closed[pq] && recent(q_clear_at, 3))
+        || (owner(pq) == 0 && !(ctrl inside {CST_READY, CST_SHN_WAIT, CST_SHN_DONE}))) begin
+      return;
+    end
     if (!pq_open[pq] || !cq_live[pq]) begin
-      error($sformatf("completion offered for CQ %0d, which %s", pq, pq_open[pq] ? "does not exist" : "belongs to a function after its reset"));
+      error($sformatf("completion offered for CQ %0d, which %s (function %0d in %s since cycle %0d)", pq,
+                      pq_open[pq] ? "does not exist" : "belongs to a function after its reset", owner(pq),
+                      (owner(pq) >= 0) ? state[owner(pq)].name() : "-", (owner(pq) >= 0) ? state_changed[owner(pq)] : 0));
       return;
     end
     if (slot != cq_tail[pq]) begin
