@@ -341,4 +341,18 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
   teardown is ended by the queue clear of a controller reset. The VF still
   ends in FAILED.
 - The system testbench of the queue manager does not run the reference model
-  of Squaresail-ERU, which does not model the hardware command port yet.
+  of Squaresail-ERU, although that model now predicts the hardware command
+  port in the tests of Squaresail-ERU.
+- The random system test of the queue manager enables at most 6 VFs, also at
+  NUM_VF 63.
+- The specification of `sqs_vqm` states the late limits of the scheduler
+  ("up to three cycles late") without the cycle they are counted from, and
+  does not say in which cycle the SQ head of a completion is read. The model
+  accepts a window of a few cycles there.
+- The tests of `sqs_vqm` are not yet run in Verilator by `make coverage`, and
+  its line and branch coverage is not measured. One Verilator build of the
+  system testbench takes about 20 minutes on this machine.
+- `sqs_vqm` has no formal proofs yet, and no layout.
+- The mutant rows of `sqs_vqm_host`, `sqs_vqm_map`, `sqs_vqm_cpl` and
+  `sqs_vqm_csr` (m48 to m61) are pending: five of them survive their system
+  tests and these units have no unit test yet (dv/mutants/README.rst).
