@@ -72,13 +72,13 @@ SPLIT_SIZE = set -- $$(echo $$size | tr : ' '); \
 	defines="-DSQS_NUM_TAGS=$$1 -DSQS_NUM_IOQ=$$2 -DSQS_NUM_DMA=$$3"
 
 lint:
+	@test -f $(RTL_F) || { echo "lint: $(RTL_F) not found, the block cannot be linted"; exit 1; }
 	@set -e; for build in $(COMMON_BUILDS); do \
 	  $(SPLIT_BUILD); echo "lint $$build"; \
 	  $(VERILATOR_LINT) --top-module $$top $$params -F $(COMMON_F) -F $(MODEL_F); \
 	  $(SLANG_LINT) --top $$top $$params -F $(COMMON_F) -F $(MODEL_F); \
 	done
-	@set -e; if [ ! -f $(RTL_F) ]; then echo "lint: $(RTL_F) not found, block not linted"; exit 0; fi; \
-	for size in $(BUILD_SIZES); do \
+	@set -e; for size in $(BUILD_SIZES); do \
 	  $(SPLIT_SIZE); echo "lint sqs_eru $$size"; \
 	  $(VERILATOR_LINT) --top-module sqs_eru $$defines -F $(RTL_F) -F $(MODEL_F); \
 	  $(SLANG_LINT) --top sqs_eru $$defines -F $(RTL_F) -F $(MODEL_F); \
@@ -91,14 +91,14 @@ test:
 	  --sizes $(NUM_TAGS) $(NUM_IOQ) $(NUM_DMA) --targets $(TARGETS_LIST) $(addprefix --test ,$(TEST))
 
 elab:
+	@test -f $(RTL_F) || { echo "elab: $(RTL_F) not found, the block cannot be checked"; exit 1; }
 	@mkdir -p $(BUILD)/elab
 	@set -e; for build in $(COMMON_BUILDS); do \
 	  $(SPLIT_BUILD); echo "elab $$build"; \
 	  $(ELAB_CMD) --top $$top $$params -F $(COMMON_F) > $(BUILD)/elab/$$build.log 2>&1 \
 	    || { cat $(BUILD)/elab/$$build.log; exit 1; }; \
 	done
-	@set -e; if [ ! -f $(RTL_F) ]; then echo "elab: $(RTL_F) not found, block not checked"; exit 0; fi; \
-	for size in $(BUILD_SIZES); do \
+	@set -e; for size in $(BUILD_SIZES); do \
 	  $(SPLIT_SIZE); echo "elab sqs_eru $$size"; \
 	  $(ELAB_CMD) --top sqs_eru $$defines -F $(RTL_F) > $(BUILD)/elab/sqs_eru_$$size.log 2>&1 \
 	    || { cat $(BUILD)/elab/sqs_eru_$$size.log; exit 1; }; \
