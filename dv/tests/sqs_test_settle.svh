@@ -1,16 +1,18 @@
 // an engine stuck in one level of its quiesce or reset handshake across a controller reset
 class sqs_test_settle extends sqs_test_event_base;
-  localparam int TIMEOUT = 400;
   localparam int LIMIT = 20000;
 
   string fault;
   int engine;
+  int timeout;
 
-  function new(string name, string fault, int engine);
+  // a timeout of 65,536 cycles or more also counts down the upper half of the timer
+  function new(string name, string fault, int engine, int timeout = 400);
     super.new(name);
     this.fault = fault;
     this.engine = engine;
-    max_cycles = 200000;
+    this.timeout = timeout;
+    max_cycles = 200000 + timeout;
   endfunction
 
   function sqs_engine_base model_of(int e);
@@ -66,7 +68,7 @@ class sqs_test_settle extends sqs_test_event_base;
     start();
     bring_up();
     create_queues();
-    write_reg(sqs_fw::REG_QSC_TIMEOUT, TIMEOUT);
+    write_reg(sqs_fw::REG_QSC_TIMEOUT, timeout);
     traffic(2000);
 
     // a level that must fall is left high by a first, ordinary controller reset
@@ -84,11 +86,11 @@ class sqs_test_settle extends sqs_test_event_base;
     log_pointer(written);
     started = now();
     env.pcie.disable_ctrl();
-    for (cycles = 0; cycles < LIMIT && vif.o_csts_rdy === 1'b1; cycles++) begin
+    for (cycles = 0; cycles < LIMIT + timeout && vif.o_csts_rdy === 1'b1; cycles++) begin
       env.wait_cycles(1);
     end
     check(vif.o_csts_rdy === 1'b0, $sformatf(
-          "CSTS.RDY still set %0d cycles after CC.EN fell with engine %0d stuck", LIMIT, engine));
+          "CSTS.RDY still set %0d cycles after CC.EN fell with engine %0d stuck", cycles, engine));
     env.wait_cycles(1);
     ctrl_resets++;
     foreach (queue_live[q]) begin
@@ -110,11 +112,19 @@ class sqs_test_settle extends sqs_test_event_base;
     end
     check(timeouts == 1, $sformatf("%0d QSC_TIMEOUT entries, one expected", timeouts));
     wait_start = (fault == "done_low") ? probe.erst_rise[engine] : started;
-    check(probe.cfs_rise > started && probe.cfs_rise - wait_start >= TIMEOUT, $sformatf(
+    check(probe.cfs_rise > started && probe.cfs_rise - wait_start >= timeout, $sformatf(
           "CSTS.CFS rose %0d cycles after the wait on engine %0d started, QSC_TIMEOUT is %0d",
           probe.cfs_rise - wait_start,
           engine,
-          TIMEOUT
+          timeout
+          ));
+    $display("measure: CSTS.CFS rose %0d cycles after the wait started", probe.cfs_rise - wait_start);
+    // A fatal event reaches CSTS.CFS within 8 cycles of its cause. Only the
+    // reset wait of done_low starts at a cycle that the probe sees.
+    check(fault != "done_low" || probe.cfs_rise - wait_start <= timeout + 8, $sformatf(
+          "CSTS.CFS rose %0d cycles after the wait started, more than 8 past QSC_TIMEOUT %0d",
+          probe.cfs_rise - wait_start,
+          timeout
           ));
     check(probe.cfs_rise < probe.rdy_fall, "CSTS.CFS not set before CSTS.RDY fell");
     check(vif.o_csts_cfs === 1'b0, "CSTS.CFS still set after the controller reset");
@@ -142,12 +152,12 @@ class sqs_test_settle extends sqs_test_event_base;
       check(probe.erst_rise[e] > started, $sformatf(
             "engine %0d not reset by the controller reset", e));
       if (stage_of(e) > stage_of(engine)) begin
-        check(probe.erst_rise[e] >= wait_start + TIMEOUT, $sformatf(
+        check(probe.erst_rise[e] >= wait_start + timeout, $sformatf(
               "engine %0d reset %0d cycles after the wait on engine %0d started, QSC_TIMEOUT is %0d",
               e,
               probe.erst_rise[e] - wait_start,
               engine,
-              TIMEOUT
+              timeout
               ));
       end
     end
@@ -174,6 +184,10 @@ function automatic sqs_test create_settle_test(string name);
     end
     "settle_held_msix": begin
       sqs_test_settle test = new(name, "held", ENG_MSIX);
+      return test;
+    end
+    "settle_long_timeout": begin
+      sqs_test_settle test = new(name, "done_low", ENG_RD0, 65836);
       return test;
     end
     "settle_held_write": begin
