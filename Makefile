@@ -66,23 +66,24 @@ MACRO_LIBS = $(addprefix $(LIB_DIR)/,$(addsuffix .lib,$(MACROS)))
 
 all: lint test elab
 
-# split "top,A=1,B=2" into $$top and $$params for the recipes below
-SPLIT_BUILD = set -- $$(echo $$build | tr , ' '); top=$$1; shift; params=$$(printf -- '-G%s ' "$$@")
-SPLIT_SIZE = set -- $$(echo $$size | tr : ' '); \
-	defines="-DSQS_NUM_TAGS=$$1 -DSQS_NUM_IOQ=$$2 -DSQS_NUM_DMA=$$3"
+# A check item is a common piece as "top,PARAM=VALUE,..." or a size set of the
+# block as "TAGS:IOQ:DMA". CHECK_ITEM sets $$top, $$list and $$args from $$item,
+# and CHECK_EACH runs a recipe on every item, JOBS at a time.
+CHECK_ITEM = name=$$(echo $$item | tr ":,=" ___); case $$item in \
+	  *:*) top=sqs_eru; name=sqs_eru_$$name; list=$(RTL_F); set -- $$(echo $$item | tr : " "); \
+	    args="-DSQS_NUM_TAGS=$$1 -DSQS_NUM_IOQ=$$2 -DSQS_NUM_DMA=$$3";; \
+	  *) list=$(COMMON_F); set -- $$(echo $$item | tr , " "); top=$$1; shift; \
+	    args=$$(printf -- "-G%s " "$$@");; \
+	esac
+CHECK_EACH = printf '%s\n' $(COMMON_BUILDS) $(BUILD_SIZES) | xargs -P $(JOBS) -I {} sh -c
 
 lint:
 	@test -f $(RTL_F) || { echo "lint: $(RTL_F) not found, the block cannot be linted"; exit 1; }
-	@set -e; for build in $(COMMON_BUILDS); do \
-	  $(SPLIT_BUILD); echo "lint $$build"; \
-	  $(VERILATOR_LINT) --top-module $$top $$params -F $(COMMON_F) -F $(MODEL_F); \
-	  $(SLANG_LINT) --top $$top $$params -F $(COMMON_F) -F $(MODEL_F); \
-	done
-	@set -e; for size in $(BUILD_SIZES); do \
-	  $(SPLIT_SIZE); echo "lint sqs_eru $$size"; \
-	  $(VERILATOR_LINT) --top-module sqs_eru $$defines -F $(RTL_F) -F $(MODEL_F); \
-	  $(SLANG_LINT) --top sqs_eru $$defines -F $(RTL_F) -F $(MODEL_F); \
-	done
+	@mkdir -p $(BUILD)/lint
+	@$(CHECK_EACH) 'item={}; $(CHECK_ITEM); echo "lint $$top $$args"; log=$(BUILD)/lint/$$name.log; \
+	  { $(VERILATOR_LINT) --top-module $$top $$args -F $$list -F $(MODEL_F) && \
+	    $(SLANG_LINT) --top $$top $$args -F $$list -F $(MODEL_F); } > $$log 2>&1 \
+	  || { cat $$log; echo "lint $$top $$args FAILED"; exit 1; }'
 
 test:
 	@mkdir -p $(BUILD)/test
@@ -93,16 +94,8 @@ test:
 elab:
 	@test -f $(RTL_F) || { echo "elab: $(RTL_F) not found, the block cannot be checked"; exit 1; }
 	@mkdir -p $(BUILD)/elab
-	@set -e; for build in $(COMMON_BUILDS); do \
-	  $(SPLIT_BUILD); echo "elab $$build"; \
-	  $(ELAB_CMD) --top $$top $$params -F $(COMMON_F) > $(BUILD)/elab/$$build.log 2>&1 \
-	    || { cat $(BUILD)/elab/$$build.log; exit 1; }; \
-	done
-	@set -e; for size in $(BUILD_SIZES); do \
-	  $(SPLIT_SIZE); echo "elab sqs_eru $$size"; \
-	  $(ELAB_CMD) --top sqs_eru $$defines -F $(RTL_F) > $(BUILD)/elab/sqs_eru_$$size.log 2>&1 \
-	    || { cat $(BUILD)/elab/sqs_eru_$$size.log; exit 1; }; \
-	done
+	@$(CHECK_EACH) 'item={}; $(CHECK_ITEM); echo "elab $$top $$args"; log=$(BUILD)/elab/$$name.log; \
+	  $(ELAB_CMD) --top $$top $$args -F $$list > $$log 2>&1 || { cat $$log; echo "elab $$top $$args FAILED"; exit 1; }'
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -161,20 +154,33 @@ mutants:
 	@python3 dv/mutants/mutate.py run $(MUTANT) --seed $(SEED) --jobs $(JOBS)
 
 # line and branch coverage of the RTL and the test plan's cover points, measured
-# in Verilator over the whole test list; COV_SIZES=1024:64:4 runs the tests of
-# one size set only, which leaves the size bins unhit
+# in Verilator over the whole test list; the tests that differ only in their
+# plusargs share one build, and COV_SIZES=1024:64:4 runs the tests of one size
+# set only, which leaves the size bins unhit
 COV_MIN ?= 90
 COV_SIZES ?=
 COV_SKIP ?=
+COV_OUT = $(BUILD)/cov
+# Verilator joins its C++ files into one group per compile job by default, and
+# one group of the build at 4,096 tags compiled for most of 14 minutes. Every
+# file is compiled on its own here, and at -O1, which compiles those files in
+# about a third of the time of -Os.
+COV_BUILD = verilator --binary --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps \
+	-Wno-fatal -o sim -j {jobs} --output-groups 0 -MAKEFLAGS OPT_FAST=-O1 --Mdir {build} --top-module {top}
+COV_RUN = {build}/sim +verilator+seed+{seed} +verilator+coverage+file+coverage.dat
 
 .PHONY: coverage
 
 coverage:
-	@python3 dv/coverage.py --list $(TESTS_LIST) --rtl $(RTL_F) --waivers rtl/lint/coverage.vlt \
-	  --bin-exclusions dv/cov/excluded_bins.txt \
-	  --out $(BUILD)/cov --seed $(SEED) --jobs $(JOBS) --min $(COV_MIN) \
-	  --sizes $(NUM_TAGS) $(NUM_IOQ) $(NUM_DMA) $(addprefix --only-sizes ,$(COV_SIZES)) \
-	  $(addprefix --test ,$(TEST)) $(addprefix --skip ,$(COV_SKIP))
+	@rm -rf $(COV_OUT)/run
+	@status=0; \
+	  SIM_BUILD='$(COV_BUILD)' SIM_RUN='$(COV_RUN)' SIM_RANDOM_INIT= python3 dv/run_tests.py \
+	    --list $(TESTS_LIST) --out $(COV_OUT)/run --builds $(COV_OUT)/build --seed $(SEED) --jobs $(JOBS) \
+	    --timeout 1800 --sizes $(NUM_TAGS) $(NUM_IOQ) $(NUM_DMA) $(addprefix --only-sizes ,$(COV_SIZES)) \
+	    $(addprefix --test ,$(TEST)) $(addprefix --skip ,$(COV_SKIP)) || status=1; \
+	  python3 dv/coverage.py $(COV_OUT)/run --out $(COV_OUT) --rtl $(RTL_F) --waivers rtl/lint/coverage.vlt \
+	    --bin-exclusions dv/cov/excluded_bins.txt --min $(COV_MIN) || status=1; \
+	  exit $$status
 
 # layout unit by unit from the netlist of synthesis, then the reports and the
 # equivalence of the routed netlist with the RTL; a unit that alone passes
@@ -202,7 +208,7 @@ pnr-%:
 layout-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(PNR_OUT)/$*/stages
-	@set -e; set -- $$(echo $(PNR_SIZE) | tr : ' '); echo "pnr $* at $(PNR_SIZE)"; \
+	@set -e; set -- $$(echo $(PNR_SIZE) | tr : " "); echo "pnr $* at $(PNR_SIZE)"; \
 	  $(MAKE) --no-print-directory synth SYNTH_TOP=$* SYNTH_SDC=$(PNR_SDC) BUILD=$(PNR_OUT)/$* SYNTH_BY_UNIT= \
 	    NUM_TAGS=$$1 NUM_IOQ=$$2 NUM_DMA=$$3 JOBS=$(PNR_CORES) SYNTH_STAGES=$(PNR_OUT)/$*/stages
 	@rm -rf $(PNR_OUT)/$*/flow $(PNR_OUT)/$*/equiv $(PNR_OUT)/$*/layout.seconds $(PNR_OUT)/$*/summary.*
@@ -218,7 +224,7 @@ layout-%:
 
 equiv-%:
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "equiv: no routed netlist of $*"; exit 1; }
-	@set -- $$(echo $(PNR_SIZE) | tr : ' '); mkdir -p $(PNR_OUT)/$*/equiv; start=$$(date +%s); \
+	@set -- $$(echo $(PNR_SIZE) | tr : " "); mkdir -p $(PNR_OUT)/$*/equiv; start=$$(date +%s); \
 	  EQUIV_OUT=$(PNR_OUT)/$*/equiv EQUIV_TOP=$* EQUIV_NETLIST=$(PNR_RESULTS)/6_final.v \
 	  EQUIV_STAGES=$(PNR_OUT)/$*/stages EQUIV_LIST=$(RTL_F) EQUIV_BOX_LIST=$(MODEL_F) EQUIV_BOXES="$(MACROS)" EQUIV_LIBS="$(WC_LIBS)" \
 	  EQUIV_DEFINES="SQS_NUM_TAGS=$$1 SQS_NUM_IOQ=$$2 SQS_NUM_DMA=$$3" $(EQUIV_CMD); status=$$?; \

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import fnmatch
 import os
 import re
 import shlex
@@ -129,54 +130,69 @@ def print_figures(tests, results, args):
         print("| " + " | ".join(row) + " |")
 
 
-def command_for(test, args, root):
+def split_options(test, args):
+    """The compile part (sources, defines, start values) and the run part (plusargs) of a test."""
     seed = seed_of(test, args.seed)
-    fields = {"top": test["top"], "seed": seed}
-    command = shlex.split(os.environ["SIM_RUN"].format(**fields))
     sizes = dict(zip(SIZES, args.sizes))
-    extra = []
+    compile_part, run_part = [], []
     for option in test["options"]:
         key, _, value = option.partition("=")
         if key in SIZES:
             sizes[key] = value
         elif key == "random_init":
-            fields["module"] = value
-            extra += shlex.split(os.environ["SIM_RANDOM_INIT"].format(**fields))
+            fields = {"top": test["top"], "seed": seed, "module": value}
+            compile_part += shlex.split(os.environ.get("SIM_RANDOM_INIT", "").format(**fields))
         elif key in ("known_issue", "seed"):
             pass
-        elif option.startswith(("-D", "+")):
-            extra.append(option)
+        elif option.startswith("-D"):
+            compile_part.append(option)
+        elif option.startswith("+"):
+            run_part.append(option)
         else:
             raise ValueError(f"unknown option {option}")
+    sources = []
     for source in test["sources"]:
-        path = os.path.join(root, source)
-        command += ["-F", path] if source.endswith(".f") else [path]
-    command += [f"-DSQS_{key}={value}" for key, value in sizes.items()]
-    command += extra + [f"+seed={seed}"]
-    return command
+        path = os.path.join(args.root, source)
+        sources += ["-F", path] if source.endswith(".f") else [path]
+    compile_part = sources + compile_part + [f"-DSQS_{key}={value}" for key, value in sizes.items()]
+    return compile_part, run_part + [f"+seed={seed}"]
 
 
-def run(test, args, root):
+def command_for(test, args, build=None):
+    compile_part, run_part = split_options(test, args)
+    fields = {"top": test["top"], "seed": seed_of(test, args.seed), "build": build}
+    command = shlex.split(os.environ["SIM_RUN"].format(**fields))
+    return command + run_part if build else command + compile_part + run_part
+
+
+def run_logged(command, log, cwd, timeout):
+    """Exit code of a command, its output in log; None after a time-out."""
+    with open(log, "w", encoding="utf-8") as handle:
+        try:
+            return subprocess.run(
+                command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                stdin=subprocess.DEVNULL, timeout=timeout, check=False,
+            ).returncode
+        except subprocess.TimeoutExpired:
+            return None
+
+
+def run(test, args, build=None):
     folder = os.path.join(args.out, test["name"])
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
     log = os.path.join(folder, "sim.log")
     try:
-        command = command_for(test, args, root)
+        command = command_for(test, args, build)
     except ValueError as error:
         return test["name"], False, str(error), 0.0
     with open(os.path.join(folder, "command"), "w", encoding="utf-8") as handle:
         handle.write(shlex.join(command) + "\n")
     start = time.monotonic()
-    with open(log, "w", encoding="utf-8") as handle:
-        try:
-            code = subprocess.run(
-                command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
-                stdin=subprocess.DEVNULL, timeout=args.timeout, check=False,
-            ).returncode
-        except subprocess.TimeoutExpired:
-            return test["name"], False, f"timed out after {args.timeout} s", args.timeout
+    code = run_logged(command, log, folder, args.timeout)
     seconds = time.monotonic() - start
+    if code is None:
+        return test["name"], False, f"timed out after {args.timeout} s", seconds
     with open(log, encoding="utf-8", errors="replace") as handle:
         text = handle.read()
     problem = gather_figures(test, text)
@@ -189,36 +205,103 @@ def run(test, args, root):
     return test["name"], True, "", seconds
 
 
+def group_builds(tests, args):
+    """Tests that differ only in their plusargs and seed share one build."""
+    groups = {}
+    for test in tests:
+        compile_part = tuple(split_options(test, args)[0])
+        groups.setdefault((test["top"], compile_part), []).append(test)
+    builds = []
+    for (top, compile_part), group in groups.items():
+        words = [top] + [word.partition("=")[2] or word for word in compile_part if word.startswith("-D")]
+        name = re.sub(r"[^A-Za-z0-9]+", "_", "_".join(words)).lower()
+        taken, base, count = {build["name"] for build in builds}, name, 2
+        while name in taken:
+            name, count = f"{base}_{count}", count + 1
+        sizes = [int(word.partition("=")[2]) for word in compile_part if word.startswith("-DSQS_NUM_")]
+        builds.append({"name": name, "top": top, "compile": list(compile_part), "tests": group,
+                       "weight": (sizes, len(group))})
+    # the largest first, so that the small builds and their tests fill the time it takes
+    return sorted(builds, key=lambda build: build["weight"], reverse=True)
+
+
+def build_and_queue(build, args, runner):
+    folder = os.path.join(args.builds, build["name"])
+    os.makedirs(folder, exist_ok=True)
+    fields = {"top": build["top"], "build": folder, "jobs": args.build_jobs}
+    command = shlex.split(os.environ["SIM_BUILD"].format(**fields)) + build["compile"]
+    log = os.path.join(folder, "build.log")
+    start = time.monotonic()
+    code = run_logged(command, log, folder, args.build_timeout)
+    seconds = time.monotonic() - start
+    state = "built" if code == 0 else "timed out" if code is None else f"FAILED ({code})"
+    print(f"{state} {build['name']} ({seconds:.0f} s, {len(build['tests'])} tests)", flush=True)
+    if code != 0:
+        reason = f"build {build['name']} {state}, see {log}"
+        return [runner.submit(lambda test: (test["name"], False, reason, 0.0), test) for test in build["tests"]]
+    return [runner.submit(run, test, args, folder) for test in build["tests"]]
+
+
+def run_all(tests, args):
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as runner:
+        if not os.environ.get("SIM_BUILD"):
+            futures = [runner.submit(run, test, args) for test in tests]
+        else:
+            builds = group_builds(tests, args)
+            print(f"{len(tests)} tests in {len(builds)} builds", flush=True)
+            with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.build_slots)) as builder:
+                queued = [builder.submit(build_and_queue, build, args, runner) for build in builds]
+            futures = [future for batch in queued for future in batch.result()]
+        done = {future.result()[0]: future.result() for future in futures}
+    return [done[test["name"]] for test in tests]
+
+
 def main():
     parser = argparse.ArgumentParser(description="Runs the tests of a test list.")
     parser.add_argument("--list", default="dv/tests.list")
     parser.add_argument("--out", default="build/test")
-    parser.add_argument("--test", action="append", default=[], help="run only these tests")
+    parser.add_argument("--test", action="append", default=[], help="run only these tests (patterns)")
+    parser.add_argument("--skip", action="append", default=[], help="leave these tests out (patterns)")
+    parser.add_argument("--only-sizes", action="append", default=[], metavar="TAGS:IOQ:DMA")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--sizes", nargs=3, default=["1024", "64", "4"], metavar=SIZES)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--targets", help="figures each test must print, with their bounds")
+    parser.add_argument("--builds", help="folder of the shared builds, when SIM_BUILD is set")
+    parser.add_argument("--build-slots", type=int, default=2, help="builds at a time")
+    parser.add_argument("--build-jobs", type=int, default=0, help="compile jobs of one build, 0 for --jobs")
+    parser.add_argument("--build-timeout", type=int, default=3600, help="seconds per build")
     args = parser.parse_args()
 
-    root = os.getcwd()
+    args.root = os.getcwd()
     args.out = os.path.abspath(args.out)
+    args.builds = os.path.abspath(args.builds or os.path.join(args.out, "build"))
+    args.build_jobs = args.build_jobs or args.jobs
     tests = read_list(args.list)
-    listed = {test["name"] for test in tests}
-    if args.test:
-        unknown = sorted(set(args.test) - {test["name"] for test in tests})
-        if unknown:
-            sys.exit(f"not in {args.list}: {' '.join(unknown)}")
-        tests = [test for test in tests if test["name"] in args.test]
+    names = [test["name"] for test in tests]
+    unknown = [pattern for pattern in args.test + args.skip if not fnmatch.filter(names, pattern)]
+    if unknown:
+        sys.exit(f"not in {args.list}: {' '.join(unknown)}")
     targets = read_targets(args.targets) if args.targets else {}
-    unknown = sorted(set(targets) - listed)
+    unknown = sorted(set(targets) - set(names))
     if unknown:
         sys.exit(f"{args.targets} names tests not in {args.list}: {' '.join(unknown)}")
+
+    def matches(test, patterns):
+        return any(fnmatch.fnmatchcase(test["name"], pattern) for pattern in patterns)
+
+    tests = [test for test in tests if (not args.test or matches(test, args.test)) and not matches(test, args.skip)]
+    if args.only_sizes:
+        tests = [test for test in tests if sizes_of(test, args).replace("/", ":") in args.only_sizes]
     for test in tests:
         test["targets"] = targets.get(test["name"], {})
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(lambda test: run(test, args, root), tests))
+    os.makedirs(args.out, exist_ok=True)
+    results = run_all(tests, args)
+    with open(os.path.join(args.out, "results.txt"), "w", encoding="utf-8") as handle:
+        handle.writelines(f"{name} {'pass' if passed else 'fail'} {seconds:.1f}\n"
+                          for name, passed, _, seconds in results)
 
     # a test marked known_issue is listed in the README's known issues; its failure is
     # reported but does not fail the run, and a pass is reported so the mark can go
