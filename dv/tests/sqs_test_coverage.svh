@@ -772,6 +772,129 @@ class sqs_test_lost_action extends sqs_test_directed;
   endtask
 endclass
 
+// firmware commands that wait for room in the queue-control output, which the
+// fetch engine stops taking
+class sqs_test_qctl_wait extends sqs_test_directed;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  virtual function void configure();
+    cfg.fetch_pct = 30;
+    cfg.read_weight = 2;
+    cfg.write_weight = 2;
+    cfg.none_weight = 1;
+    cfg.desc_max = 2;
+    cfg.burst_max = 3;
+    cfg.rd_latency = 150;
+    cfg.qctl_ready_pct = 100;
+    num_queues = (NUM_IOQ < 4) ? NUM_IOQ : 4;
+    num_cqs = num_queues;
+  endfunction
+
+  function bit done(int ticket);
+    return env.fw.done_by_ticket.exists(ticket);
+  endfunction
+
+  // commands issued while the output is held, all expected to end OK once it runs
+  task held(fw_op_e ops[$], int sqids[$], int cqids[$]);
+    int tickets[$];
+    int ticket;
+    cfg.qctl_ready_pct = 0;
+    foreach (ops[i]) begin
+      issue(ops[i], sqids[i], cqids[i], 0, 0, ticket);
+      tickets.push_back(ticket);
+    end
+    env.wait_cycles(300);
+    check(!done(tickets[tickets.size()-1]), "the last command ended while the output was held");
+    cfg.qctl_ready_pct = 100;
+    foreach (tickets[i]) begin
+      expect_done(tickets[i], RES_OK, 60000, $sformatf("%s of SQ %0d CQ %0d", ops[i].name(), sqids[i],
+                                                       cqids[i]));
+    end
+  endtask
+
+  virtual task body();
+    int sq_first = num_queues + 1;
+    int cq_first = num_queues + 21;
+    int ticket;
+    int cq;
+    int made;
+    bit waited = 1'b0;
+    fw_op_e ops[$];
+    int sqids[$];
+    int cqids[$];
+
+    start();
+    bring_up();
+    create_queues();
+    traffic(500);
+    if (NUM_IOQ < num_queues + 30) begin
+      sqs_tb_log::error("too few queues for the test");
+      return;
+    end
+
+    // With the output held, each new SQ adds an enable to it. A CQ is
+    // created after each until one waits for room.
+    cfg.qctl_ready_pct = 0;
+    for (made = 0; made < 8 && !waited; made++) begin
+      int i = made;
+      env.fw.ledger.sq_cq[sq_first+i] = 1;
+      run_op(OP_CREATE_SQ, sq_first + i, 1, 0, 0, RES_OK);
+      queue_live[sq_first+i] = 1'b1;
+      cq = cq_first + i;
+      issue(OP_CREATE_CQ, 0, cq, 0, 0, ticket);
+      for (int cycles = 0; cycles < 200 && !done(ticket); cycles++) begin
+        env.wait_cycles(1);
+      end
+      waited = !done(ticket);
+      if (waited) begin
+        cfg.qctl_ready_pct = 100;
+      end
+      expect_done(ticket, RES_OK, 60000, $sformatf("CREATE_CQ of CQ %0d", cq));
+    end
+    check(waited, "no CREATE_CQ waited for the held output");
+    cfg.qctl_ready_pct = 100;
+    env.wait_cycles(200);
+
+    // more SQs, which wait for room themselves; no more commands are issued
+    // while the output is held than the firmware FIFO takes
+    for (int q = sq_first + 8; q < sq_first + 16; q++) begin
+      env.fw.ledger.sq_cq[q] = 1;
+      ops.push_back(OP_CREATE_SQ);
+      sqids.push_back(q);
+      cqids.push_back(1);
+    end
+    held(ops, sqids, cqids);
+    for (int q = sq_first + 8; q < sq_first + 16; q++) begin
+      queue_live[q] = 1'b1;
+    end
+    traffic(2000);
+
+    // eight deletes while the output is held, then the rest
+    ops.delete();
+    sqids.delete();
+    cqids.delete();
+    for (int q = sq_first + 8; q < sq_first + 16; q++) begin
+      ops.push_back(OP_DELETE_SQ);
+      sqids.push_back(q);
+      cqids.push_back(0);
+    end
+    held(ops, sqids, cqids);
+    for (int q = sq_first; q < sq_first + made; q++) begin
+      run_op(OP_DELETE_SQ, q, 0, 0, 0, RES_OK, 60000);
+    end
+    for (int q = sq_first; q < sq_first + 16; q++) begin
+      queue_live[q] = 1'b0;
+    end
+    for (int c = cq_first; c <= cq; c++) begin
+      run_op(OP_DELETE_CQ, 0, c, 0, 0, RES_OK);
+    end
+    traffic(1000);
+    env.drain();
+  endtask
+endclass
+
 function automatic sqs_test create_coverage_test(string name);
   string sources[$] = '{"cc_en", "nssr", "flr", "shn_normal", "shn_abrupt", "fatal", "rst_n"};
   foreach (sources[i]) begin
@@ -802,6 +925,10 @@ function automatic sqs_test create_coverage_test(string name);
   end
   if (name == "quiesce_stages") begin
     sqs_test_quiesce_stages test = new(name);
+    return test;
+  end
+  if (name == "qctl_wait") begin
+    sqs_test_qctl_wait test = new(name);
     return test;
   end
   return null;
