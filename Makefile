@@ -161,10 +161,10 @@ COV_MIN ?= 90
 COV_SIZES ?=
 COV_SKIP ?=
 COV_OUT = $(BUILD)/cov
-# Verilator joins its C++ files into one group per compile job by default, and
-# one group of the build at 4,096 tags compiled for most of 14 minutes. Every
-# file is compiled on its own here, and at -O1, which compiles those files in
-# about a third of the time of -Os.
+# Verilator joins its C++ files into one group per compile job by default, so
+# the build at 4,096 tags was left to a few long compiler runs. Every file is
+# compiled on its own here, and at -O1, which took 19 s of CPU time on one of
+# the largest files where -Os took more than 105 s.
 COV_BUILD = verilator --binary --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps \
 	-Wno-fatal -o sim -j {jobs} --output-groups 0 -MAKEFLAGS OPT_FAST=-O1 --Mdir {build} --top-module {top}
 COV_RUN = {build}/sim +verilator+seed+{seed} +verilator+coverage+file+coverage.dat
