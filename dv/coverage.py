@@ -116,8 +116,9 @@ def merge(args):
 
 
 # Points of the measured RTL go to rtl.dat, named by their module rather than
-# their instance, so that the tool merges every instance, top and size of one
-# module. Checker code and the exclusions are left out, and cover bins kept here.
+# their instance or parameter set (Verilator's __ suffix), so that the tool
+# merges every instance, top and size of one module. Checker code and the
+# exclusions are left out, and cover bins kept here.
 def split_points(merged, rtl_files, waivers, out):
     checker = {path: checker_lines(path) for path in rtl_files}
     bins, kept = {}, {}
@@ -140,7 +141,9 @@ def split_points(merged, rtl_files, waivers, out):
             waiver["points"] += 1
             waiver["hit"] += count > 0
             continue
-        fields.update(f=path, h=fields["page"].rpartition("/")[2])
+        kind_page, _, module = fields["page"].rpartition("/")
+        module = module.split("__")[0]
+        fields.update(f=path, page=f"{kind_page}/{module}", h=module)
         key = "\001" + "\001".join(f"{name}\002{value}" for name, value in fields.items())
         kept.setdefault(key, [0, path, int(fields["l"]), fields.get("o", "")])[0] += count
     with open(os.path.join(out, "rtl.dat"), "w", encoding="utf-8") as handle:
