@@ -205,6 +205,20 @@ def run(test, args, build=None):
     return test["name"], True, "", seconds
 
 
+def source_bytes(path):
+    """Size of a source, or of every file that a list names, lists within it included."""
+    if not path.endswith(".f"):
+        return os.path.getsize(path)
+    folder, total = os.path.dirname(path), 0
+    with open(path, encoding="utf-8") as handle:
+        for words in (line.split() for line in handle):
+            if words[:1] == ["-F"]:
+                total += source_bytes(os.path.join(folder, words[1]))
+            elif words and not words[0].startswith(("-", "+")):
+                total += source_bytes(os.path.join(folder, words[0]))
+    return total
+
+
 def group_builds(tests, args):
     """Tests that differ only in their plusargs and seed share one build."""
     groups = {}
@@ -219,9 +233,11 @@ def group_builds(tests, args):
         while name in taken:
             name, count = f"{base}_{count}", count + 1
         sizes = [int(word.partition("=")[2]) for word in compile_part if word.startswith("-DSQS_NUM_")]
+        source = sum(source_bytes(os.path.join(args.root, path)) for path in group[0]["sources"])
         builds.append({"name": name, "top": top, "compile": list(compile_part), "tests": group,
-                       "weight": (sizes, len(group))})
-    # the largest first, so that the small builds and their tests fill the time it takes
+                       "weight": (source, sizes, len(group))})
+    # The largest sources and sizes first, so that the small builds and their
+    # tests fill the time that those take.
     return sorted(builds, key=lambda build: build["weight"], reverse=True)
 
 
