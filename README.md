@@ -135,7 +135,8 @@ make formal    # proofs at 4 tags, 2 queues and 1 engine per direction
 make coverage  # line, branch and cover-point coverage in Verilator
 make mutants   # the deliberate one-line faults of dv/mutants/mutants.tsv
 make targets   # only the tests that measure the figures of dv/targets.list
-make synth     # ASAP7 synthesis at 1.875 ns
+make synth     # ASAP7 synthesis at 1.875 ns; sqs_vqm with SYNTH_TOP=sqs_vqm
+               # SYNTH_F=rtl/sqs_vqm.f SYNTH_SDC=syn/sqs_vqm.sdc and NUM_VF
 make gls       # gate-level runs of the netlist of make synth
 make pnr       # layout, timing and equivalence of each unit (syn/README.rst)
 ```
