@@ -12,32 +12,32 @@ themselves are described in `Verification <verification.rst>`_.
 Measurement
 -----------
 
-The runner (``dv/coverage.py``) groups the tests of ``dv/tests.list`` by top,
-sources and defines (the size variables and ``-D`` options) and builds each
-group once with ``verilator --binary --timing --assert --coverage-line
---coverage-user``. Tests that differ only in plusargs share a build. Every test
-runs with its own plusargs and ``+seed``, and passes when it exits with status
-0, prints its ``PASS`` line and writes its coverage file. The files of the
-passing tests are merged with ``verilator_coverage``, which also writes
-annotated sources.
+The test runner (``dv/run_tests.py``) groups the tests of ``dv/tests.list`` by
+top, sources and defines (the size variables and ``-D`` options) and builds
+each group once with ``verilator --binary --timing --assert --coverage-line
+--coverage-user``, so tests that differ only in their plusargs share a build.
+Two builds compile at a time, the largest first, and the tests of a build start
+as soon as it is done. Every test runs with its own plusargs and ``+seed``,
+and passes when it exits with status 0 and prints its ``PASS`` line.
 
-The measured RTL is every file in ``rtl/sqs_eru.f``, the common pieces
-included. The macro model in ``rtl/sqs_model.f`` and the testbenches are not
-measured. Figures are kept per source file: a line or a branch counts as
-covered when any instance, parameter set or size configuration reached it.
+The report (``dv/coverage.py``) merges the coverage files of the passing tests
+with ``verilator_coverage`` and fails when a passing test wrote none. It keeps
+the line and branch points of the files in ``rtl/sqs_eru.f``, the common pieces
+included, and names each point by its module instead of its instance, so that
+``verilator_coverage`` adds up every instance, top and size of a module. The
+figures are those of ``verilator_coverage --report summary,hier`` on the result
+(``build/cov/rtl.dat``), in total and by design unit, and the runner adds the
+design units of a unit together. The macro model in ``rtl/sqs_model.f`` and the
+testbenches are not measured.
 
 ========= =====================================================================
 measure   counted item
 ========= =====================================================================
-line      a source line holding a statement, covered when the block that
-          holds it has run
-branch    one arm of an ``if``, ``else``, ``else if``, ``case`` item or ``?:``
-          operator, covered when taken
+line      a Verilator line point: a block of statements, an arm of an
+          ``else if`` chain or a ``case`` item, covered when it has run
+branch    a Verilator branch point: an arm of an ``if`` with its ``else``
+          (written or not) or of a ``?:`` operator, covered when taken
 ========= =====================================================================
-
-Verilator files the arms of ``else if`` chains and ``case`` items as line
-points, so the runner tells branches by the kind of each point rather than by
-Verilator's own line and branch totals, which leave those arms out.
 
 Code between ```ifndef SYNTHESIS`` and its ```endif`` holds the assertions and
 the counters they use. It is not design logic and is left out of the figures.
@@ -73,9 +73,9 @@ variable      default      meaning
                            test of the list
 ``COV_SKIP``               tests left out, by name or pattern (``fifo_*``)
 ``COV_MIN``   90           required line and branch coverage, in percent
-``TEST``                   run only these tests
+``TEST``                   run only these tests (names or patterns)
 ``SEED``      1            seed of every test
-``JOBS``      ``nproc``    parallel compile jobs and tests
+``JOBS``      ``nproc``    compile jobs of each build, and tests at a time
 ============= ============ ====================================================
 
 The size variables set the sizes of tests that name none, as in ``make test``.
@@ -84,21 +84,22 @@ The results are written to ``build/cov``:
 ==================== ==========================================================
 file                 contents
 ==================== ==========================================================
-``summary.txt``      lines and branches per file, per unit and in total,
-                     exclusions and cover points
-``uncovered.txt``    every line range and branch not reached, with its source
+``summary.txt``      lines and branches per unit and in total, exclusions
+                     and cover points
+``uncovered.txt``    every line and branch point not reached, with its source
 ``annotated/``       the sources annotated with their counts
-``merged.dat``       the merged coverage data
-``run/NAME/``        log and coverage data of each test
+``merged.dat``       the merged coverage data of every passing test
+``rtl.dat``          the points of the measured RTL, by module
+``run/NAME/``        log and coverage data of each test, and ``results.txt``
 ``build/NAME/``      each Verilator build and its log
 ==================== ==========================================================
 
-Builds are kept in ``build/cov/build`` between runs, so a second run recompiles
-only what has changed. ``python3 dv/coverage.py --report-only --rank`` reports
-the last run again and writes ``rank.txt``, which orders the tests by the lines
-and branches each adds to those before it. The runner also fails when an RTL
-file changed after the tests were built, because the line numbers would then
-no longer match.
+Builds are kept in ``build/cov/build`` between runs, so a second run
+recompiles only what has changed. ``verilator_coverage --rank`` on the files
+``build/cov/run/*/coverage.dat`` orders the tests by what each adds. The
+report fails on a line of the coverage data or of the tool's summary that it
+cannot read, on a summary without line or branch figures, and on a tool that
+fails or runs past 30 minutes.
 
 Exclusions
 ----------
@@ -112,7 +113,10 @@ Verilator, so that it can check it: an exclusion that matches no coverage
 point, or whose lines were reached by a test, fails the target. The ranges are
 line numbers and must follow every edit of their file.
 
-Only code that no test can reach is excluded:
+Only code that no test can reach is excluded. Reachable code that no test
+reaches is not excluded, so it stays in the figures and is listed under
+Results with the reason it is not reached.
+
 
 ====================== ======================= ================================
 file                   code                    reason
@@ -135,45 +139,61 @@ file                   code                    reason
 Results
 -------
 
-The figures below were measured at seed 1 by ``make coverage`` in a CI run
-(``.ci/run``) over the whole test list, 150 tests in 28 builds, on the RTL of
-this release. Every test passed in Verilator.
+The figures below were measured at seed 1 by ``make coverage`` over the whole
+test list, 151 tests in 28 builds, on the RTL of this release. Every test
+passed in Verilator. The counts are Verilator's line and branch points, merged
+over instances, parameter sets and sizes as described above.
 
 ========== ===================== =====================
 unit       lines                 branches
 ========== ===================== =====================
-sqs_tag    100.0 % (532 of 532)  100.0 % (175 of 175)
-sqs_qctx   100.0 % (131 of 131)  100.0 % (38 of 38)
-sqs_tdn    99.5 % (376 of 378)   97.6 % (166 of 170)
-sqs_dmq    99.3 % (282 of 284)   97.5 % (79 of 81)
-sqs_rst    100.0 % (234 of 234)  98.8 % (83 of 84)
-sqs_evt    100.0 % (374 of 374)  100.0 % (88 of 88)
-sqs_csr    100.0 % (136 of 136)  100.0 % (63 of 63)
-common     100.0 % (127 of 127)  100.0 % (53 of 53)
-total      99.8 % (2192 of 2196) 99.1 % (745 of 752)
+sqs_tag    100.0 % (96 of 96)    100.0 % (148 of 148)
+sqs_qctx   100.0 % (19 of 19)    100.0 % (36 of 36)
+sqs_tdn    98.8 % (81 of 82)     97.7 % (125 of 128)
+sqs_dmq    100.0 % (53 of 53)    98.3 % (59 of 60)
+sqs_rst    100.0 % (41 of 41)    98.1 % (53 of 54)
+sqs_evt    100.0 % (77 of 77)    100.0 % (80 of 80)
+sqs_csr    100.0 % (38 of 38)    100.0 % (38 of 38)
+common     100.0 % (33 of 33)    100.0 % (50 of 50)
+total      99.8 % (438 of 439)   99.2 % (589 of 594)
 ========== ===================== =====================
 
 Of the 357 cover bins, 35 are excluded and the other 322 are all hit.
 
 The top (``sqs_eru``) holds only instances and connections and has no coverage
-points. The run took 20 minutes on 8 cores, most of it compiling the
-testbench builds (14 minutes for the one at 4,096 tags, 128 queues and 8
-engines per direction). Builds are kept in ``build/cov/build`` between runs,
-so a second run recompiles only what has changed.
+points. The run took 79 minutes at ``JOBS=4`` on a machine of 8 cores shared
+with other work (load average 16 to 84, 42 on average), and 150 minutes of CPU
+time. The build at 4,096 tags, 128 queues and 8 engines per direction took 43
+minutes of it.
 
-The code that no test reached is reachable through the ports and waits for
-tests:
+Six points were not reached. Each shares its source line with a point that was
+reached, and an exclusion removes whole lines, so they stay in the figures:
 
-========== ===========================================================
-unit       unreached
-========== ===========================================================
-sqs_dmq    quiesce timer borrow from its upper half (QSC_TIMEOUT of
-           65,536 or more), an AR and an AW with one new ID in the same
-           cycle on one tap
-sqs_rst    controller-fatal event taken in the enabling cycle
-sqs_tdn    decisions that wait for the queue-control output, a slot or
-           their turn, queue fault whose pending bit was cleared
-========== ===========================================================
+======================= ===================== ====================================
+point                   code                  why no test reaches it
+======================= ===================== ====================================
+``sqs_dmq_tap.sv`` 251  an AR and an AW with  no engine model of the testbench
+``?:`` then             one new ID in the     issues reads and writes on one port
+                        same cycle on one tap
+``sqs_rst.sv`` 280      controller-fatal      the event must be raised several
+``?:`` then             event taken in the    cycles before the enabling write is
+                        ENABLING cycle        taken, and one cycle earlier it
+                                              meets that write in DISABLED, where
+                                              the specification leaves the result
+                                              open (see the README's known issues)
+``sqs_tdn.sv`` 340      queue fault whose     not reached by a test yet
+``else if``             pending bit was
+                        cleared before its
+                        decision
+``sqs_tdn_head.sv`` 142 CREATE_CQ waiting for reached by ``eru_qctl_wait``, which
+``else``                room in the queue-    was added after the run
+                        control output
+``sqs_tdn_head.sv`` 196 ABORT waiting for a   not reached by a test yet
+``else``                free teardown slot
+``sqs_tdn_head.sv`` 226 DELETE_CQ waiting for not reached by a test yet
+``else``                its turn at the CQ
+                        check
+======================= ===================== ====================================
 
 Cover points
 ------------

@@ -79,8 +79,8 @@ make pnr       # layout, timing and equivalence of each unit (syn/README.rst)
 `make test SEED=7 NUM_TAGS=64` repeats a random run exactly, and `make test
 TEST=name` runs one test. The tools that run each step, and their versions, are
 listed in [tools/README.rst](tools/README.rst). CI runs `.ci/run`, which calls
-`make lint elab formal test coverage mutants`. Synthesis, the gate-level runs
-and layout run outside CI.
+`make lint elab test coverage mutants` with `make formal` running beside them.
+Synthesis, the gate-level runs and layout run outside CI.
 
 ## Tests
 
@@ -186,18 +186,31 @@ Every proof is unbounded ([formal/README.rst](formal/README.rst)). The
 properties also run as assertions in the simulator.
 
 `make coverage` measures the RTL in Verilator over the whole test list
-([doc/coverage.rst](doc/coverage.rst)): 99.8% of its lines
-(2,192 of 2,196) and 99.1% of its branches (745 of 752), against the 90%
-required, with 6 exclusions, each with its reason. Every test of the list
-passes in Verilator as in the project simulator. Of the 357 bins of the test
-plan's cover points, 322 are hit and 35 are excluded with their reasons.
+([doc/coverage.rst](doc/coverage.rst)): 99.8% of its line points (438 of 439)
+and 99.2% of its branch points (589 of 594) as Verilator counts them, against
+the 90% required, with 6 exclusions, each with its reason. Every test of the
+list passes in Verilator as in the project simulator. Of the 357 bins of the
+test plan's cover points, 322 are hit and 35 are excluded with their reasons.
 
 `make mutants` applies each of the 30 deliberate one-line faults of
 `dv/mutants/mutants.tsv` to a copy of the tree: 24 are caught by their tests,
 5 are proved equivalent to the design with eqy, and 1 is waived with its
 reason ([dv/mutants/README.rst](dv/mutants/README.rst)).
 
-A CI run (`.ci/run`) took 34 minutes on 8 cores. Not run for this release: a
+Each CI target was timed alone at `JOBS=4` on a machine of 8 cores shared with
+other work, so the times depend on that load (the load average is given in
+parentheses). The CPU time is the sum over every process of the target.
+
+| make command | time | CPU time | load average |
+| --- | --- | --- | --- |
+| `make lint JOBS=4` | 102 s | 54 s | 23 |
+| `make elab JOBS=4` | 5 s | 3 s | 16 |
+| `make formal JOBS=4` | 555 s | 379 s | 41 |
+| `make test JOBS=4` | 1,181 s | 2,203 s | 59 |
+| `make coverage JOBS=4` | 4,736 s | 9,009 s | 42 |
+| `make mutants JOBS=4` | 1,160 s | 821 s | 41 |
+
+`.ci/run` was not run as a whole. Not run for this release: a
 layout of the whole block in one piece, layouts of `sqs_tag` and `sqs_dmq` at
 their default sizes, DRC and LVS beyond the router's own checks (the PDK has no
 sign-off deck for ASAP7), and gate-level runs of the routed netlists.
@@ -230,9 +243,14 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
   passes in both simulators today only by event order.
 - The specification does not say what an APB access does that spans
   `i_rst_n`. Such an access trips the assertion `a_addr_stable`.
-- CI takes about 34 minutes on 8 cores, beyond the half hour aimed at.
-  `make coverage` alone takes 20 minutes, 14 of them to compile the
-  Verilator build at 4,096 tags, 128 queues and 8 engines per direction.
-  A machine with 2 cores will take several times as long.
-- Four lines and seven branches of the RTL are not reached by any test; they
-  are listed in [doc/coverage.rst](doc/coverage.rst).
+- The CI time on 8 free cores is not measured. The CPU times of the targets
+  other than `make formal`, which runs beside them, add up to 202 minutes on
+  the shared machine, which would keep 8 cores busy for 25 minutes, close to
+  the half hour aimed at. `make coverage` takes three quarters of that CPU
+  time. A machine with 2 cores will take several times as long.
+- Six points of the RTL are not reached by any test in `make coverage`; they
+  are listed with their reasons in [doc/coverage.rst](doc/coverage.rst).
+- The specification does not say what a controller-fatal event does that is
+  taken in the cycle a CC write sets EN in DISABLED. The block stays FATAL and
+  never sets CSTS.RDY, and the reference model expects the controller to be
+  enabled, so no test times a fatal event against the enabling write.
