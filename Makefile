@@ -208,7 +208,7 @@ pnr-%:
 layout-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(PNR_OUT)/$*/stages
-	@set -e; set -- $$(echo $(PNR_SIZE) | tr : " "); echo "pnr $* at $(PNR_SIZE)"; \
+	@set -e; set -- $$(echo $(PNR_SIZE) | tr : ' '); echo "pnr $* at $(PNR_SIZE)"; \
 	  $(MAKE) --no-print-directory synth SYNTH_TOP=$* SYNTH_SDC=$(PNR_SDC) BUILD=$(PNR_OUT)/$* SYNTH_BY_UNIT= \
 	    NUM_TAGS=$$1 NUM_IOQ=$$2 NUM_DMA=$$3 JOBS=$(PNR_CORES) SYNTH_STAGES=$(PNR_OUT)/$*/stages
 	@rm -rf $(PNR_OUT)/$*/flow $(PNR_OUT)/$*/equiv $(PNR_OUT)/$*/layout.seconds $(PNR_OUT)/$*/summary.*
@@ -224,7 +224,7 @@ layout-%:
 
 equiv-%:
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "equiv: no routed netlist of $*"; exit 1; }
-	@set -- $$(echo $(PNR_SIZE) | tr : " "); mkdir -p $(PNR_OUT)/$*/equiv; start=$$(date +%s); \
+	@set -- $$(echo $(PNR_SIZE) | tr : ' '); mkdir -p $(PNR_OUT)/$*/equiv; start=$$(date +%s); \
 	  EQUIV_OUT=$(PNR_OUT)/$*/equiv EQUIV_TOP=$* EQUIV_NETLIST=$(PNR_RESULTS)/6_final.v \
 	  EQUIV_STAGES=$(PNR_OUT)/$*/stages EQUIV_LIST=$(RTL_F) EQUIV_BOX_LIST=$(MODEL_F) EQUIV_BOXES="$(MACROS)" EQUIV_LIBS="$(WC_LIBS)" \
 	  EQUIV_DEFINES="SQS_NUM_TAGS=$$1 SQS_NUM_IOQ=$$2 SQS_NUM_DMA=$$3" $(EQUIV_CMD); status=$$?; \
