@@ -188,8 +188,11 @@ point                   code                  why no test reaches it
 ``sqs_tdn_head.sv`` 142 CREATE_CQ waiting for reached by ``eru_qctl_wait``, which
 ``else``                room in the queue-    was added after the run
                         control output
-``sqs_tdn_head.sv`` 196 ABORT waiting for a   not reached by a test yet
-``else``                free teardown slot
+``sqs_tdn_head.sv`` 196 ABORT of an active    unreachable: a delete or abort
+``else``                SQ with no free       leaves the FIFO only with a slot
+                        teardown slot         free and keeps it until it has
+                                              decided (assertion
+                                              ``a_finds_slot``)
 ``sqs_tdn_head.sv`` 226 DELETE_CQ waiting for not reached by a test yet
 ``else``                its turn at the CQ
                         check
