@@ -101,7 +101,6 @@ def read_points(path):
 
 
 def merge(args):
-    passed = []
     with open(os.path.join(args.runs, "results.txt"), encoding="utf-8") as handle:
         passed = [line.split()[0] for line in handle if line.split()[1:2] == ["pass"]]
     if not passed:
