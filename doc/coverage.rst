@@ -185,9 +185,9 @@ point                   code                  why no test reaches it
 ``else if``             pending bit was
                         cleared before its
                         decision
-``sqs_tdn_head.sv`` 142 CREATE_CQ waiting for reached by ``eru_qctl_wait``, which
-``else``                room in the queue-    was added after the run
-                        control output
+``sqs_tdn_head.sv`` 142 CREATE_CQ waiting for reached by ``eru_qctl_wait``, a test
+``else``                room in the queue-    added after the run (``make coverage
+                        control output        TEST=eru_qctl_wait``)
 ``sqs_tdn_head.sv`` 196 ABORT of an active    unreachable: a delete or abort
 ``else``                SQ with no free       leaves the FIFO only with a slot
                         teardown slot         free and keeps it until it has
