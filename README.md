@@ -248,8 +248,10 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
   the shared machine, which would keep 8 cores busy for 25 minutes, close to
   the half hour aimed at. `make coverage` takes three quarters of that CPU
   time. A machine with 2 cores will take several times as long.
-- Six points of the RTL are not reached by any test in `make coverage`; they
-  are listed with their reasons in [doc/coverage.rst](doc/coverage.rst).
+- Six points of the RTL were not reached in the measured `make coverage` run.
+  One is reached by `eru_qctl_wait`, added since, one cannot be reached, and
+  the others wait for tests. They are listed with their reasons in
+  [doc/coverage.rst](doc/coverage.rst).
 - The specification does not say what a controller-fatal event does that is
   taken in the cycle a CC write sets EN in DISABLED. The block stays FATAL and
   never sets CSTS.RDY, and the reference model expects the controller to be
