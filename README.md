@@ -354,6 +354,11 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
   taken in the cycle a CC write sets EN in DISABLED. The block stays FATAL and
   never sets CSTS.RDY, and the reference model expects the controller to be
   enabled, so no test times a fatal event against the enabling write.
+- The cover bin of a controller-fatal event during an ABORT walk
+  (`cg_reset_work.x_source_work.fatal_x_abort`) is no longer hit at seed 1:
+  `eru_reset_matrix_fatal` fires its fatal event a fixed 10 cycles after the
+  ABORT is pushed, which no longer falls inside the walk. The bin is waived in
+  dv/cov/excluded_bins.txt until the test waits for the walk itself.
 - The unit tests of `sqs_vqm_fn` and `sqs_vqm_cmd` run at the default sizes
   only. `sqs_vqm_host`, `sqs_vqm_map`, `sqs_vqm_csr` and `sqs_vqm_cpl` have
   no unit test; the doorbell path, the function table writes and the
