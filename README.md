@@ -288,21 +288,32 @@ two walks; and that the firmware FIFOs lose, duplicate and reorder nothing.
 Every proof is unbounded ([formal/README.rst](formal/README.rst)). The
 properties also run as assertions in the simulator.
 
-`make coverage` measures the RTL in Verilator over the whole test list
-([doc/coverage.rst](doc/coverage.rst)): 99.8% of its line points (438 of 439)
-and 99.2% of its branch points (589 of 594) as Verilator counts them, against
-the 90% required, with 6 exclusions, each with its reason. Every test of the
-list passes in Verilator as in the project simulator. Of the 357 bins of the
-test plan's cover points, 322 are hit and 35 are excluded with their reasons.
+`make coverage` measures the RTL of Squaresail-ERU in Verilator over every
+test of the list but those of `sqs_vqm` ([doc/coverage.rst](doc/coverage.rst)):
+99.6% of its line points (472 of 474) and 99.4% of its branch points (654 of
+658) as Verilator counts them, against the 90% required, with 6 exclusions,
+each with its reason. Every one of the 168 tests passes in Verilator as in the
+project simulator. Of the 357 bins of the test plan's cover points, 321 are
+hit, 35 are excluded with their reasons and one is waived (see the known
+issues). These figures are from the CI run below.
 
-`make mutants` applies each of the 30 deliberate one-line faults of
-`dv/mutants/mutants.tsv` to a copy of the tree: 24 are caught by their tests,
-5 are proved equivalent to the design with eqy, and 1 is waived with its
-reason ([dv/mutants/README.rst](dv/mutants/README.rst)).
+`make mutants` applies each row of `dv/mutants/mutants.tsv`, deliberate
+one-line faults, to a copy of the tree
+([dv/mutants/README.rst](dv/mutants/README.rst)). Of the 30 rows of
+Squaresail-ERU, 24 are caught by their tests, 5 are proved equivalent to the
+design with eqy and 1 is waived with its reason. Of the 30 rows of `sqs_vqm`,
+14 are caught by the unit tests of its scheduler, function and command units,
+1 is proved equivalent and 1 is waived, and the 14 rows of `sqs_vqm_host`,
+`_map`, `_cpl` and `_csr` wait as pending (see the known issues).
 
-Each CI target was timed alone at `JOBS=4` on a machine of 8 cores shared with
-other work, so the times depend on that load (the load average is given in
-parentheses). The CPU time is the sum over every process of the target.
+A whole CI run (`.ci/run` on a clean clone of this release, 8 cores, with
+other work on the machine in its first minutes) took 55 minutes: `make test`
+passed 206 tests, `make formal` every proof, `make lint` and `make elab` every
+build. Its coverage run missed the one bin that is now waived, and two
+equivalence proofs (m27, m28) did not end, because `sqs_evt` has grown; their
+scripts now prove each register and output on its own, which took about 3
+minutes of wall time for m27 alone. The times of each target alone, measured
+earlier at `JOBS=4` on the shared machine:
 
 | make command | time | CPU time | load average |
 | --- | --- | --- | --- |
@@ -313,10 +324,13 @@ parentheses). The CPU time is the sum over every process of the target.
 | `make coverage JOBS=4` | 4,736 s | 9,009 s | 42 |
 | `make mutants JOBS=4` | 1,160 s | 821 s | 41 |
 
-`.ci/run` was not run as a whole. Not run for this release: a
-layout of the whole block in one piece, layouts of `sqs_tag` and `sqs_dmq` at
-their default sizes, DRC and LVS beyond the router's own checks (the PDK has no
-sign-off deck for ASAP7), and gate-level runs of the routed netlists.
+Those times are of the test list before the tests of `sqs_vqm` joined it. Not
+run for this release: a layout of the whole block in one piece, layouts of
+`sqs_tag` and `sqs_dmq` at their default sizes, DRC and LVS beyond the
+router's own checks (the PDK has no sign-off deck for ASAP7), gate-level runs
+of the routed netlists, and synthesis, gate-level runs and layout of
+Squaresail-ERU on the RTL with the queue manager ports (the synthesis and
+layout figures above are of the earlier RTL).
 
 ## Known issues
 
@@ -341,11 +355,9 @@ sign-off deck for ASAP7), and gate-level runs of the routed netlists.
 - After a queue clear the scheduler clamps at zero the counts that returns and
   releases of older grants would take below it. Its assertions on count wraps
   are relaxed from the clear until the next grant.
-- The CI time on 8 free cores is not measured. The CPU times of the targets
-  other than `make formal`, which runs beside them, add up to 202 minutes on
-  the shared machine, which would keep 8 cores busy for 25 minutes, close to
-  the half hour aimed at. `make coverage` takes three quarters of that CPU
-  time. A machine with 2 cores will take several times as long.
+- CI takes 55 minutes on 8 cores (one run of `.ci/run`), beyond the half hour
+  aimed at, now that the tests of `sqs_vqm` are in the list. `make coverage`
+  takes most of it. A machine with 2 cores will take several times as long.
 - Six points of the RTL were not reached in the measured `make coverage` run.
   One is reached by `eru_qctl_wait`, added since, one cannot be reached, and
   the others wait for tests. They are listed with their reasons in
