@@ -222,9 +222,9 @@ The fetch scheduler's unit test measures 1.000 grants per cycle
 (`vqm_sched`).
 
 Synthesis on ASAP7 (slow corner, 1.875 ns), measured by `make synth` at each
-shipped size on the RTL of this release. The slack is the estimate after
-layout repair; synthesis trades spare time for area, so a met clock shows a
-small slack. Cells, registers and area by unit are in
+shipped size on the RTL of release 1.0, before the queue manager ports. The
+slack is the estimate after layout repair; synthesis trades spare time for
+area, so a met clock shows a small slack. Cells, registers and area by unit are in
 [syn/README.rst](syn/README.rst).
 
 The SR-IOV queue manager `sqs_vqm` is synthesized alone with its own
