@@ -9,7 +9,8 @@ It tears down one queue while the others run, cancels single commands, and
 quiesces and resets the fetch, data, CQ post and MSI-X engines in a fixed
 order without cutting an AXI transaction. It moves no data itself.
 
-This is release 1.1. The ports, registers and rules are specified in
+This is release 1.1, with the points still open listed under the known
+issues. The ports, registers and rules are specified in
 [doc/interface.rst](doc/interface.rst), the faults found when the architecture
 was reviewed in [doc/design_review.rst](doc/design_review.rst), the test plan
 in [doc/verification.rst](doc/verification.rst), and the firmware's register
