@@ -310,10 +310,11 @@ design with eqy and 1 is waived with its reason. Of the 30 rows of `sqs_vqm`,
 A whole CI run (`.ci/run` on a clean clone of this release, 8 cores, with
 other work on the machine in its first minutes) took 55 minutes: `make test`
 passed 206 tests, `make formal` every proof, `make lint` and `make elab` every
-build. Its coverage run missed the one bin that is now waived, and two
-equivalence proofs (m27, m28) did not end, because `sqs_evt` has grown; their
-scripts now prove each register and output on its own, which took about 3
-minutes of wall time for m27 alone. The times of each target alone, measured
+build. Its coverage run missed the one bin that is now waived (the report
+passes on the same data), and two equivalence proofs (m27, m28) did not end as
+one partition, because `sqs_evt` has grown. Their scripts now prove each
+register and output on its own, and `make mutants MUTANT="m27 m28"` proves
+both in about 8 minutes. The times of each target alone, measured
 earlier at `JOBS=4` on the shared machine:
 
 | make command | time | CPU time | load average |
