@@ -522,6 +522,21 @@ module tb_sqs_vqm_cpl;
     drain();
   endtask
 
+  // the SQ VQID is taken from the base of the SQ's own function
+  task automatic test_sq_owner();
+    int cq = int'(fn_base[NUM_VF]);
+    int sq;
+    for (int fn = 0; fn < NUM_FN; fn++) begin
+      sq = int'(fn_base[fn]);
+      if (sq + 1 < NUM_PQ && owner_of(sq + 1) == fn) begin
+        sq++;
+      end
+      sq_head[sq] = PTR_W'(fn + 3);
+      send(cq, sq, fn);
+    end
+    drain();
+  endtask
+
   // random traffic with backpressure, drops and creates
   always @(negedge clk) begin
     int cq;
@@ -623,6 +638,7 @@ module tb_sqs_vqm_cpl;
     test_drop_under_stall();
     test_rate();
     test_head_held();
+    test_sq_owner();
 
     // random traffic, then with owners out of base order
     run_random(RANDOM_CYCLES);
