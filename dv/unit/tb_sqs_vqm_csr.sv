@@ -696,7 +696,7 @@ module tb_sqs_vqm_csr;
     vf_csts_shst = '0;
   endtask
 
-  // one apb access, its answer and the cycles it waited
+  // one apb access and its answer
   task automatic apb(bit write, int addr, logic [31:0] data, logic [3:0] strobes,
                      output logic [31:0] rdata, output bit err, input bit pulse = 1'b0);
     int waited = 0;
