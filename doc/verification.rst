@@ -261,7 +261,7 @@ test                             stimulus
 ``eru_vqm_port_evs``             one event of each kind of source, and parity bursts
                                  that lose log entries, compared with the log
 ================================ ====================================================
-=======
+
 SR-IOV queue manager
 --------------------
 
