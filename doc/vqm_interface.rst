@@ -600,6 +600,8 @@ offset  name          type fields
 0x09c   FN_FATAL      RC   VFs that entered FAILED on a fatal event
 ======= ============= ==== ==================================================
 
+A write with any byte strobe low is ignored with PSLVERR. The bits of CMD_A to
+CMD_C outside their fields read back as written and are not used by the push.
 Fields wider than the configuration needs read their upper bits as 0. RC
 counters are 32 bits, saturate, and clear on a write of any value. An event in
 the cycle of the clearing write is not counted.
