@@ -184,14 +184,17 @@ class sqs_axi_master;
     end
   endfunction
 
+  // a burst with a partner on the other channel waits until both can be presented together
   function void drive();
-    if (!ar_valid && ar_queue.size() > 0) begin
+    bit pair_ready = ar_queue.size() > 0 && aw_queue.size() > 0 && ar_queue[0].partner == aw_queue[0]
+        && !ar_valid && !aw_valid;
+    if (!ar_valid && ar_queue.size() > 0 && (ar_queue[0].partner == null || pair_ready)) begin
       ar_valid = 1;
       ar_queue[0].presented = 1'b1;
       vif.i_tap_arid[eng] <= AXI_ID_W'(ar_queue[0].id);
       vif.tb_arlen[eng] <= 8'(ar_queue[0].len);
     end
-    if (!aw_valid && aw_queue.size() > 0) begin
+    if (!aw_valid && aw_queue.size() > 0 && (aw_queue[0].partner == null || pair_ready)) begin
       aw_valid = 1;
       aw_queue[0].presented = 1'b1;
       vif.i_tap_awid[eng] <= AXI_ID_W'(aw_queue[0].id);

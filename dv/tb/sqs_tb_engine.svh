@@ -311,6 +311,19 @@ class sqs_data_engine extends sqs_engine_base;
     burst.cookie = desc.serial;
     desc.issued++;
     port.push(burst);
+
+    // a burst the other way with the same ID, presented in the same cycle
+    if (cfg.eng_both_ways && desc.issued < desc.num_bursts) begin
+      sqs_burst other = new();
+      other.id = desc.tag;
+      other.len = 15;
+      other.write = !write;
+      other.cookie = desc.serial;
+      other.partner = burst;
+      burst.partner = other;
+      desc.issued++;
+      port.push(other);
+    end
   endfunction
 
   function void drive();

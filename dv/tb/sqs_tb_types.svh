@@ -59,6 +59,7 @@ class sqs_burst;
   bit presented;
   bit addr_done;
   bit data_done;
+  sqs_burst partner;
 endclass
 
 // errors of the testbench's own checks
