@@ -229,20 +229,31 @@ class sqs_test_reset_matrix extends sqs_test_directed;
         check(probe.fence_at[q] >= 0, "DELETE_SQ sent no fence");
       end
       OP_ABORT: begin
-        // held commands keep a long list, and a CID that is not in flight makes
-        // the walk visit all of it
+        // Held commands keep a long list. The second ABORT seeks a CID that is
+        // not in flight and walks all of it, so the source is fired when the
+        // abort completion of the first one shows that the walks are under way.
+        sqs_cmd target;
+        longint pushed;
         env.cp.hold_sq[q] = 1'b1;
-        for (int cycles = 0; cycles < 20000 && live_of(q) < 40; cycles++) begin
+        for (int cycles = 0; cycles < 20000 && parked_of(q) < 40; cycles++) begin
           env.wait_cycles(1);
           if (cycles % 4 == 0) begin
             void'(fetch_one(q));
           end
         end
+        check(parked_of(q) >= 40, $sformatf("SQ %0d holds %0d commands, 40 wanted", q, parked_of(q)));
+        target = held_command(q, 19);
+        if (target == null) begin
+          return;
+        end
+        pushed = now();
+        issue(OP_ABORT, q, 0, 0, target.cid, ticket);
         issue(OP_ABORT, q, 0, 0, 16'hfff0, ticket);
-        while (env.fw.queue.size() > 0 || env.fw.state != 0) begin
+        for (int cycles = 0; cycles < 5000 && probe.find_cqe(q, target.cid, pushed).cycle < 0; cycles++) begin
           env.wait_cycles(1);
         end
-        env.wait_cycles(10);
+        check(probe.find_cqe(q, target.cid, pushed).cycle >= 0, $sformatf(
+              "no completion of SQ %0d CID 0x%0h after its ABORT", q, target.cid));
       end
       default: begin
         int d = data_engine(1'b0, 0);

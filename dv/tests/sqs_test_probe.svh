@@ -673,6 +673,20 @@ class sqs_test_directed extends sqs_test;
     return count;
   endfunction
 
+  // the command parked at a given place among those of the SQ, oldest first
+  function sqs_cmd held_command(int sqid, int index);
+    int seen = 0;
+    foreach (env.cp.parked[i]) begin
+      if (env.cp.parked[i].sqid == sqid) begin
+        if (seen == index) begin
+          return env.cp.parked[i];
+        end
+        seen++;
+      end
+    end
+    return null;
+  endfunction
+
   function void parked_cpls_of(int sqid, output sqs_cmd list[$]);
     list.delete();
     foreach (env.cp.parked_cpl[i]) begin
