@@ -187,7 +187,10 @@ and RESET_ENGINE between its request and its end. Both are hit by the seven
 ``eru_reset_matrix_*`` tests, one per source, which bring the block into each
 state under traffic and fire their source there. ENABLING lasts one cycle, so
 a source that is not a host write is fired at six distances from the enabling
-write.
+write. Against an ABORT they push two, the first for a command held 20 deep in
+a list of at least 40 and the second for a CID that is not in flight, and fire
+the source at the first one's abort completion, while the second still walks
+the list.
 
 In-flight table
 ~~~~~~~~~~~~~~~
