@@ -166,37 +166,51 @@ with other work (load average 16 to 84, 42 on average), and 150 minutes of CPU
 time. The build at 4,096 tags, 128 queues and 8 engines per direction took 43
 minutes of it.
 
-Six points were not reached. Each shares its source line with a point that was
-reached, and an exclusion removes whole lines, so they stay in the figures:
+Six points were not reached in that run. Each shares its source line with a
+point that was reached, and an exclusion removes whole lines, so they stay in
+the figures. Three of them are reached by tests added since, as measured with
+``make coverage TEST="..." COV_SIZES=1024:64:4 COV_MIN=0``:
+
+============================================== ==============================
+point                                          test
+============================================== ==============================
+CREATE_CQ waiting for room in the queue-       ``eru_qctl_wait``
+control output
+DELETE_CQ waiting for its turn at the CQ       ``eru_fault_wait_delete_cq``
+check, while a queue fault waits for a slot
+an AR and an AW with one new ID in the same    ``eru_tap_pairs``
+cycle on one tap
+============================================== ==============================
+
+The other three are not reached. Their lines are those of the RTL of this
+release.
 
 ======================= ===================== ====================================
 point                   code                  why no test reaches it
 ======================= ===================== ====================================
-``sqs_dmq_tap.sv`` 251  an AR and an AW with  no engine model of the testbench
-``?:`` then             one new ID in the     issues reads and writes on one port
-                        same cycle on one tap
-``sqs_rst.sv`` 280      controller-fatal      the event must be raised several
+``sqs_rst.sv`` 272      controller-fatal      the event must be raised several
 ``?:`` then             event taken in the    cycles before the enabling write is
                         ENABLING cycle        taken, and one cycle earlier it
                                               meets that write in DISABLED, where
                                               the specification leaves the result
                                               open (see the README's known issues)
-``sqs_tdn.sv`` 340      queue fault whose     not reached by a test yet
-``else if``             pending bit was
-                        cleared before its
-                        decision
-``sqs_tdn_head.sv`` 142 CREATE_CQ waiting for reached by ``eru_qctl_wait``, a test
-``else``                room in the queue-    added after the run (``make coverage
-                        control output        TEST=eru_qctl_wait``)
-``sqs_tdn_head.sv`` 196 ABORT of an active    unreachable: a delete or abort
+``sqs_tdn.sv`` 394      queue fault whose     unreachable: the bit clears only
+``if`` then             pending bit was       when its own fault is taken or at
+                        cleared before its    the queue and table clears of a
+                        decision              controller reset, which flush the
+                                              pick as well, and a taken queue is
+                                              picked again only once its cleared
+                                              bit has come through
+``sqs_tdn_head.sv`` 209 ABORT of an active    unreachable: a delete or abort
 ``else``                SQ with no free       leaves the FIFO only with a slot
                         teardown slot         free and keeps it until it has
                                               decided (assertion
                                               ``a_finds_slot``)
-``sqs_tdn_head.sv`` 226 DELETE_CQ waiting for not reached by a test yet
-``else``                its turn at the CQ
-                        check
 ======================= ===================== ====================================
+
+``eru_fault_wait_delete_sq`` deletes an SQ whose queue fault waits for a slot.
+The delete takes the first slot that frees, and the fault is then dropped
+because its SQ is no longer active, with its pending bit still set.
 
 Cover points
 ------------
