@@ -171,16 +171,16 @@ point that was reached, and an exclusion removes whole lines, so they stay in
 the figures. Three of them are reached by tests added since, as measured with
 ``make coverage TEST="..." COV_SIZES=1024:64:4 COV_MIN=0``:
 
-============================================== ==============================
-point                                          test
-============================================== ==============================
-CREATE_CQ waiting for room in the queue-       ``eru_qctl_wait``
-control output
-DELETE_CQ waiting for its turn at the CQ       ``eru_fault_wait_delete_cq``
-check, while a queue fault waits for a slot
-an AR and an AW with one new ID in the same    ``eru_tap_pairs``
-cycle on one tap
-============================================== ==============================
+============================== ==============================================
+test                           point
+============================== ==============================================
+``eru_qctl_wait``              CREATE_CQ waiting for room in the
+                               queue-control output
+``eru_fault_wait_delete_cq``   DELETE_CQ waiting for its turn at the CQ
+                               check, while a queue fault waits for a slot
+``eru_tap_pairs``              an AR and an AW with one new ID in the same
+                               cycle on one tap
+============================== ==============================================
 
 The other three are not reached. Their lines are those of the RTL of this
 release.
@@ -209,8 +209,8 @@ point                   code                  why no test reaches it
 ======================= ===================== ====================================
 
 ``eru_fault_wait_delete_sq`` deletes an SQ whose queue fault waits for a slot.
-The delete takes the first slot that frees, and the fault is then dropped
-because its SQ is no longer active, with its pending bit still set.
+At seed 1 the delete took the first slot that freed, and the fault was then
+dropped because its SQ was no longer active, with its pending bit still set.
 
 Cover points
 ------------
