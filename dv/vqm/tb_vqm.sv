@@ -7,6 +7,7 @@ module tb_vqm;
   import sqs_vqm_pkg::NUM_PQ;
   import sqs_vqm_pkg::PQ_W;
   import sqs_tb_pkg::sqs_tb_log;
+  import sqs_sb_pkg::sqs_scoreboard;
   import vqm_tb_pkg::*;
   import vqm_tests_pkg::*;
 
@@ -329,6 +330,7 @@ module tb_vqm;
   longint unsigned seed;
   vqm_test test;
   vqm_env env;
+  sqs_scoreboard scoreboard;
   bit finished = 1'b0;
 
   function automatic void finish(string reason);
@@ -338,7 +340,8 @@ module tb_vqm;
     end
     finished = 1'b1;
     test.report();
-    errors = sqs_tb_log::errors + eif.assert_errors + vif.assert_errors + env.model.report();
+    errors = sqs_tb_log::errors + eif.assert_errors + vif.assert_errors + env.model.report() +
+        scoreboard.report();
     if (reason == "" && errors == 0) begin
       $display("PASS %s", test_name);
       $finish;
@@ -398,9 +401,11 @@ module tb_vqm;
     env = new(eif, vif, cfg, seed);
     env.init_inputs();
     test.env = env;
+    scoreboard = new(eif);
 
     fork
       env.run();
+      scoreboard.run();
     join_none
 
     fork
