@@ -340,6 +340,8 @@ module tb_vqm;
     end
     finished = 1'b1;
     test.report();
+    // the targets stop with commands in flight, so the model of sqs_eru skips its end checks there
+    scoreboard.expect_drained = test.ends_drained;
     errors = sqs_tb_log::errors + eif.assert_errors + vif.assert_errors + env.model.report() +
         scoreboard.report();
     if (reason == "" && errors == 0) begin

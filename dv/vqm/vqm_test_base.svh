@@ -13,6 +13,7 @@ class vqm_test;
   int vf_count;
   int next_base;
   int resets;
+  bit ends_drained;
 
   function new(string name);
     this.name = name;
@@ -23,6 +24,7 @@ class vqm_test;
     vf_asqs = 15;
     vf_acqs = 15;
     vf_count = 4;
+    ends_drained = 1'b1;
   endfunction
 
   virtual function void configure();

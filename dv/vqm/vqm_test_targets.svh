@@ -6,6 +6,7 @@ endfunction
 class vqm_target_doorbell extends vqm_test;
   function new(string name);
     super.new(name);
+    ends_drained = 1'b0;
   endfunction
 
   virtual task body();
@@ -42,6 +43,7 @@ class vqm_target_shares extends vqm_test;
 
   function new(string name, int window);
     super.new(name);
+    ends_drained = 1'b0;
     this.window = window;
     warmup = 20000;
     max_cycles = 2 * (window + warmup) + 100000;
@@ -135,6 +137,7 @@ endclass
 class vqm_target_flr extends vqm_test;
   function new(string name);
     super.new(name);
+    ends_drained = 1'b0;
   endfunction
 
   virtual function void configure();
@@ -178,6 +181,7 @@ class vqm_target_isolation extends vqm_test;
 
   function new(string name, int window);
     super.new(name);
+    ends_drained = 1'b0;
     this.window = window;
     max_cycles = 2 * window + 200000;
     pf_asqs = 127;
