@@ -30,8 +30,14 @@ typedef struct {
   int sq_vqid;
   int cid;
   int status;
-  int head_then;
+  int sq_head;
 } vqm_cpl_t;
+
+// a raise of a limit and the cycle it is counted from
+typedef struct {
+  longint at;
+  int amount;
+} vqm_raise_t;
 
 typedef struct {
   bit kind;
@@ -69,6 +75,7 @@ class vqm_model;
   fn_state_e levels_of[NUM_FN];
   int end_rank[NUM_FN];
   bit fatal_cause[NUM_FN];
+  int fatal_cleared[NUM_FN];
   bit cfs_forced[NUM_FN];
   int enable_step[NUM_FN];
   int enable_out[NUM_FN];
@@ -80,6 +87,7 @@ class vqm_model;
   bit flr_level[NUM_FN];
   longint flr_change[NUM_FN];
   int inflight[NUM_FN];
+  vqm_raise_t slot_raises[NUM_FN][$];
   longint inflight_changed[NUM_FN];
   int mismatch[NUM_FN];
   int resets_done[NUM_FN];
@@ -94,14 +102,17 @@ class vqm_model;
   int sq_tail[NUM_PQ];
   int fetch_head[NUM_PQ];
   int consumed[NUM_PQ];
-  int consumed_before[NUM_PQ];
-  longint consumed_at[NUM_PQ];
+  vqm_raise_t consumed_steps[NUM_PQ][$];
+  int consumed_old[NUM_PQ];
+  int tail_seen[NUM_PQ];
+  vqm_raise_t tail_steps[NUM_PQ][$];
   bit cq_live[NUM_PQ];
   bit cq_dying[NUM_PQ];
   int cq_size[NUM_PQ];
   int cq_head[NUM_PQ];
   int cq_tail[NUM_PQ];
   int credits[NUM_PQ];
+  vqm_raise_t credit_raises[NUM_PQ][$];
   bit pq_open[NUM_PQ];
   longint queue_changed[NUM_PQ];
   bit ctrl_closed[NUM_PQ];
@@ -128,6 +139,8 @@ class vqm_model;
   vqm_cpl_t cpl_queue[$];
   int cqh_queue[$];
   int cqh_pq_queue[$];
+  int cqh_credit_queue[$];
+  bit cqh_offered;
   bit [39:0] hreg_queue[$];
   bit fetch_offered;
   bit hcmd_offered;
@@ -146,6 +159,8 @@ class vqm_model;
   int cnt_lo[NUM_COUNT];
   int cnt_hi[NUM_COUNT];
   bit [3:0] int_enable;
+  bit fatal_int;
+  longint fatal_int_changed;
   bit [31:0] shn_timeout;
   bit [31:0] cmd_a;
   bit [31:0] cmd_b;
@@ -195,6 +210,7 @@ class vqm_model;
       uncertain_until[f] = cycle + 4;
       state_changed[f] = cycle;
       inflight_changed[f] = cycle;
+      slot_raises[f].delete();
     end
     for (int q = 0; q < NUM_PQ; q++) begin
       remove_sq(q);
@@ -216,6 +232,8 @@ class vqm_model;
     cpl_queue.delete();
     cqh_queue.delete();
     cqh_pq_queue.delete();
+    cqh_credit_queue.delete();
+    cqh_offered = 0;
     hreg_queue.delete();
     fetch_offered = 0;
     hcmd_offered = 0;
@@ -232,6 +250,8 @@ class vqm_model;
       cnt_hi[k] = 0;
     end
     int_enable = 0;
+    fatal_int = 0;
+    fatal_int_changed = cycle;
     shn_timeout = 32'h10000;
     cmd_a = 0;
     cmd_b = 0;
@@ -248,10 +268,12 @@ class vqm_model;
     sq_fault[q] = 0;
     sq_size[q] = 0;
     sq_tail[q] = 0;
+    tail_seen[q] = 0;
+    tail_steps[q].delete();
     fetch_head[q] = 0;
     consumed[q] = 0;
-    consumed_before[q] = 0;
-    consumed_at[q] = -100;
+    consumed_old[q] = 0;
+    consumed_steps[q].delete();
   endfunction
 
   function void remove_cq(int q);
@@ -264,6 +286,12 @@ class vqm_model;
     cq_head[q] = 0;
     cq_tail[q] = 0;
     credits[q] = 0;
+    credit_raises[q].delete();
+    foreach (cqh_pq_queue[i]) begin
+      if (cqh_pq_queue[i] == q) begin
+        cqh_credit_queue[i] = 0;
+      end
+    end
   endfunction
 
   function void create_sq(int q, int size, int cq);
@@ -300,36 +328,91 @@ class vqm_model;
     return -1;
   endfunction
 
+  // Returned slots reach the grants of cycle E + 4 in the own terms and E + 5 in the
+  // shared term, so the grants of this cycle are sized as if the later ones were still out.
+  function int hidden_slots(int f, int lag);
+    int sum = 0;
+    while (slot_raises[f].size() > 0 && slot_raises[f][0].at + 5 <= cycle) begin
+      void'(slot_raises[f].pop_front());
+    end
+    foreach (slot_raises[f][i]) begin
+      if (slot_raises[f][i].at + lag > cycle) begin
+        sum += slot_raises[f][i].amount;
+      end
+    end
+    return sum;
+  endfunction
+
   function int free_slots(int f);
     int pool = sqs_pkg::NUM_TAGS;
     int use_count = 0;
+    int own = inflight[f] + hidden_slots(f, 4);
     int room;
     int slots;
     for (int g = 0; g < NUM_FN; g++) begin
+      int seen = inflight[g] + hidden_slots(g, 5);
       pool -= min_slots[g];
-      if (inflight[g] > min_slots[g]) begin
-        use_count += inflight[g] - min_slots[g];
+      if (seen > min_slots[g]) begin
+        use_count += seen - min_slots[g];
       end
     end
-    room = min_slots[f] - inflight[f];
+    room = min_slots[f] - own;
     if (room < 0) begin
       room = 0;
     end
-    slots = cap[f] - inflight[f];
+    slots = cap[f] - own;
     if (room + pool - use_count < slots) begin
       slots = room + pool - use_count;
     end
     return (slots < 0) ? 0 : slots;
   endfunction
 
+  // CQ head credits are out of sight until their head is first offered on o_cqh
+  function int hidden_credits(int cq);
+    int sum = 0;
+    while (credit_raises[cq].size() > 0 && credit_raises[cq][0].at + 4 <= cycle) begin
+      void'(credit_raises[cq].pop_front());
+    end
+    foreach (credit_raises[cq][i]) begin
+      sum += credit_raises[cq][i].amount;
+    end
+    foreach (cqh_pq_queue[i]) begin
+      if (cqh_pq_queue[i] == cq) begin
+        sum += cqh_credit_queue[i];
+      end
+    end
+    return sum;
+  endfunction
+
+  function int tail_for_grant(int pq);
+    while (tail_steps[pq].size() > 0 && tail_steps[pq][0].at + 3 <= cycle) begin
+      tail_seen[pq] = tail_steps[pq][0].amount;
+      void'(tail_steps[pq].pop_front());
+    end
+    return tail_seen[pq];
+  endfunction
+
+  // the SQ head of a completion counts the fetch returns up to three cycles before its offer
+  function int head_for_completion(int sq);
+    while (consumed_steps[sq].size() > 0 && consumed_steps[sq][0].at + 3 <= cycle) begin
+      consumed_old[sq] = consumed_steps[sq][0].amount;
+      void'(consumed_steps[sq].pop_front());
+    end
+    return consumed_old[sq];
+  endfunction
+
   // credits never pass the zero-based size, also for returns after a queue clear
   function void return_credits(int cq, int amount);
+    int was = credits[cq];
     credits[cq] += amount;
     if (credits[cq] > cq_size[cq]) begin
       if (cycle - q_clear_at > 5000 && cq_live[cq]) begin
         error($sformatf("CQ %0d: %0d credits, above its size %0d", cq, credits[cq], cq_size[cq]));
       end
       credits[cq] = cq_size[cq];
+    end
+    if (credits[cq] > was) begin
+      credit_raises[cq].push_back('{at: cycle, amount: credits[cq] - was});
     end
   endfunction
 
@@ -341,9 +424,11 @@ class vqm_model;
   endfunction
 
   function void set_inflight(int f, int delta);
+    int was;
     if (f < 0) begin
       return;
     end
+    was = inflight[f];
     inflight[f] += delta;
     inflight_changed[f] = cycle;
     // returns of grants made before a queue clear may still arrive after it
@@ -352,6 +437,9 @@ class vqm_model;
         error($sformatf("function %0d: in-flight count below 0", f));
       end
       inflight[f] = 0;
+    end
+    if (inflight[f] < was) begin
+      slot_raises[f].push_back('{at: cycle, amount: was - inflight[f]});
     end
   endfunction
 
@@ -459,6 +547,8 @@ class vqm_model;
     fn_state_e target = end_state[f];
     if (target == FN_FAILED && fatal_cause[f]) begin
       count_event(CNT_FN_FATAL);
+      fatal_int = 1;
+      fatal_int_changed = cycle;
     end
     fatal_cause[f] = 0;
     if (target == FN_FLR_DONE) begin
@@ -560,7 +650,11 @@ class vqm_model;
       for (int f = 0; f < NUM_FN; f++) begin
         inflight[f] = 0;
         inflight_changed[f] = cycle;
+        slot_raises[f].delete();
         if (f > 0 && state[f] == FN_RESETTING) begin
+          if (fatal_cause[f]) begin
+            fatal_cleared[f]++;
+          end
           if (end_state[f] != FN_FLR_DONE) begin
             end_state[f] = cc[f][0] ? FN_FAILED : FN_DISABLED;
           end
@@ -927,11 +1021,13 @@ class vqm_model;
         return;
       end
       credits[pq] += ring_dist(cq_head[pq], value, n);
+      cqh_credit_queue.push_back(ring_dist(cq_head[pq], value, n));
       cq_head[pq] = value;
       cqh_queue.push_back(value);
       cqh_pq_queue.push_back(pq);
     end else begin
       sq_tail[pq] = value;
+      tail_steps[pq].push_back('{at: cycle, amount: value});
     end
   endfunction
 
@@ -963,9 +1059,11 @@ class vqm_model;
       error($sformatf("grant for SQ %0d under the global fence", pq));
     end
     cq = sq_cq[pq];
-    waiting = ring_dist(fetch_head[pq], sq_tail[pq], sq_size[pq] + 1);
+    waiting = ring_dist(fetch_head[pq], tail_for_grant(pq), sq_size[pq] + 1);
     if (maybe_tail.exists(pq) && n > waiting) begin
       sq_tail[pq] = maybe_tail[pq];
+      tail_seen[pq] = maybe_tail[pq];
+      tail_steps[pq].delete();
       waiting = ring_dist(fetch_head[pq], sq_tail[pq], sq_size[pq] + 1);
     end
     to_end = sq_size[pq] + 1 - fetch_head[pq];
@@ -973,15 +1071,16 @@ class vqm_model;
       error($sformatf("grant for SQ %0d from entry %0d, the fetch head is %0d", pq, first, fetch_head[pq]));
     end
     if (n < 1 || n > GRANT_MAX || n > waiting || n > to_end) begin
-      error($sformatf("grant of %0d entries of SQ %0d from %0d, tail %0d, size %0d", n, pq, first, sq_tail[pq],
-                      sq_size[pq]));
+      error($sformatf("grant of %0d entries of SQ %0d from %0d, tail %0d (%0d seen by the grant), size %0d", n, pq,
+                      first, sq_tail[pq], tail_seen[pq], sq_size[pq]));
     end
     if (n > free_slots(f)) begin
       error($sformatf("grant of %0d entries to function %0d with %0d free slots (count %0d, min %0d, cap %0d)", n,
                       f, free_slots(f), inflight[f], min_slots[f], cap[f]));
     end
-    if (!cq_live[cq] || n > credits[cq]) begin
-      error($sformatf("grant of %0d entries of SQ %0d with %0d credits on CQ %0d", n, pq, credits[cq], cq));
+    if (!cq_live[cq] || n > credits[cq] - hidden_credits(cq)) begin
+      error($sformatf("grant of %0d entries of SQ %0d with %0d credits on CQ %0d, %0d of them returned too late",
+                      n, pq, credits[cq], cq, hidden_credits(cq)));
     end
     fetch_head[pq] = (first + n) % (sq_size[pq] + 1);
     credits[cq] -= n;
@@ -998,11 +1097,8 @@ class vqm_model;
     if (grant_counts[pq].size() > 0) begin
       void'(grant_counts[pq].pop_front());
     end
-    if (!recent(consumed_at[pq], 4)) begin
-      consumed_before[pq] = consumed[pq];
-    end
-    consumed_at[pq] = cycle;
     consumed[pq] = (consumed[pq] + n) % (sq_size[pq] + 1);
+    consumed_steps[pq].push_back('{at: cycle, amount: consumed[pq]});
     if (dropped > 0) begin
       count_event(CNT_FETCH_DROP);
       set_inflight(f, -dropped);
@@ -1035,8 +1131,6 @@ class vqm_model;
     cpl.status = vif.i_cqe_status;
     cpl.cq_vqid = cpl.cq - ((f >= 0) ? base[f] : 0);
     cpl.sq_vqid = cpl.sq - ((sq_owner >= 0) ? base[sq_owner] : 0);
-    // the head may be read a few cycles after the latest fetch return
-    cpl.head_then = recent(consumed_at[cpl.sq], 4) ? consumed_before[cpl.sq] : consumed[cpl.sq];
     cpl_stage.push_back(cpl);
   endfunction
 
@@ -1073,6 +1167,8 @@ class vqm_model;
       error("completion on o_cqp with none taken from sqs_eru");
     end else begin
       vqm_cpl_t cpl = cpl_stage.pop_front();
+      cpl.sq_head = head_for_completion(cpl.sq);
+      set_inflight(cpl.fn, -1);
       if (!may_pass(cpl.fn)) begin
         error($sformatf("completion of SQ %0d CQ %0d passed while function %0d resets", cpl.sq, cpl.cq, cpl.fn));
       end
@@ -1113,13 +1209,19 @@ class vqm_model;
                       vif.o_cqp_fn, vif.o_cqp_cq_pq, vif.o_cqp_cq_vqid, vif.o_cqp_sq_vqid, vif.o_cqp_cid,
                       vif.o_cqp_status, cpl.fn, cpl.cq, cpl.cq_vqid, cpl.sq_vqid, cpl.cid, cpl.status));
     end
-    if (sq_size[cpl.sq] > 0 && ring_dist(cpl.head_then, vif.o_cqp_sq_head, sq_size[cpl.sq] + 1)
-        > ring_dist(cpl.head_then, consumed[cpl.sq], sq_size[cpl.sq] + 1)) begin
-      error($sformatf("o_cqp SQ head %0d of SQ %0d, consumed head %0d then and %0d now", vif.o_cqp_sq_head, cpl.sq,
-                      cpl.head_then, consumed[cpl.sq]));
+    if (sq_size[cpl.sq] > 0 && vif.o_cqp_sq_head != cpl.sq_head) begin
+      error($sformatf("o_cqp SQ head %0d of SQ %0d, expected %0d (consumed head now %0d)", vif.o_cqp_sq_head, cpl.sq,
+                      cpl.sq_head, consumed[cpl.sq]));
     end
-    set_inflight(cpl.fn, -1);
     posted[(cpl.fn >= 0) ? cpl.fn : 0]++;
+  endfunction
+
+  function void cq_head_offer();
+    int pq = vif.o_cqh_pq;
+    if (cqh_queue.size() > 0 && pq == cqh_pq_queue[0] && vif.o_cqh_head == cqh_queue[0] && cqh_credit_queue[0] > 0) begin
+      credit_raises[pq].push_back('{at: cycle, amount: cqh_credit_queue[0]});
+      cqh_credit_queue[0] = 0;
+    end
   endfunction
 
   function void cq_head_out();
@@ -1146,6 +1248,7 @@ class vqm_model;
     end
     void'(cqh_queue.pop_front());
     void'(cqh_pq_queue.pop_front());
+    void'(cqh_credit_queue.pop_front());
   endfunction
 
   function void admin_context();
@@ -1316,6 +1419,10 @@ class vqm_model;
     if (vif.i_cqe_valid && vif.o_cqe_ready) begin
       completion_taken();
     end
+    if (vif.o_cqh_valid && !cqh_offered) begin
+      cq_head_offer();
+    end
+    cqh_offered = vif.o_cqh_valid && !vif.i_cqh_ready;
     if (vif.o_cqh_valid && vif.i_cqh_ready) begin
       cq_head_out();
     end

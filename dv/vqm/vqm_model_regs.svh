@@ -163,7 +163,13 @@
 
   function void global_write(bit [11:0] word, bit [31:0] data, bit slverr);
     case (word)
-      VREG_INT_STATUS: expect_err(0, slverr, "INT_STATUS write");
+      VREG_INT_STATUS: begin
+        expect_err(0, slverr, "INT_STATUS write");
+        if (data[3]) begin
+          fatal_int = 0;
+          fatal_int_changed = cycle;
+        end
+      end
       VREG_INT_ENABLE: begin
         expect_err(0, slverr, "INT_ENABLE write");
         int_enable = data[3:0];
@@ -232,7 +238,14 @@
 
   function void global_read(bit [11:0] word, bit [31:0] data, bit slverr);
     case (word)
-      VREG_INT_STATUS: if (slverr || data[31:4] != 0) error("INT_STATUS read");
+      VREG_INT_STATUS: begin
+        if (slverr || data[31:4] != 0) begin
+          error("INT_STATUS read");
+        end
+        if (!recent(fatal_int_changed, 3) && data[3] != fatal_int) begin
+          error($sformatf("INT_STATUS.FN_FATAL read %0b, expected %0b", data[3], fatal_int));
+        end
+      end
       VREG_INT_ENABLE: expect_read("INT_ENABLE", data, int_enable, slverr);
       VREG_SHN_TIMEOUT: expect_read("SHN_TIMEOUT", data, shn_timeout, slverr);
       VREG_CMD_A: expect_read("CMD_A", data, cmd_a, slverr);
