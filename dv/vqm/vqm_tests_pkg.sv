@@ -12,6 +12,7 @@ package vqm_tests_pkg;
   import sqs_vqm_pkg::DBERR_DEPTH;
   import sqs_vqm_pkg::fn_state_e;
   import sqs_vqm_pkg::count_e;
+  import sqs_vqm_pkg::CNT_FN_FATAL;
   import sqs_vqm_pkg::FN_DISABLED;
   import sqs_vqm_pkg::FN_ENABLING;
   import sqs_vqm_pkg::FN_READY;
@@ -40,6 +41,8 @@ package vqm_tests_pkg;
     vqm_test_fw_cmds fw_cmds;
     vqm_test_rst_n rst_n;
     vqm_test_vf_states vf_states;
+    vqm_test_fn_fatal_ctrl_reset fn_fatal_ctrl_reset;
+    vqm_test_fn_min_write fn_min_write;
     vqm_test_meet meet;
     vqm_test_review review;
     vqm_test_random random_test;
@@ -75,6 +78,14 @@ package vqm_tests_pkg;
       "vf_states": begin
         vf_states = new(name);
         return vf_states;
+      end
+      "fn_fatal_ctrl_reset": begin
+        fn_fatal_ctrl_reset = new(name);
+        return fn_fatal_ctrl_reset;
+      end
+      "fn_min_write": begin
+        fn_min_write = new(name);
+        return fn_min_write;
       end
       "random": begin
         random_test = new(name);
