@@ -144,18 +144,33 @@ class vqm_fn_host;
   // a deleted SQ may still see completions of its commands, which sqs_eru aborts
   function void retire_queue(int vqid);
     if (qp.exists(vqid)) begin
+      if (retired.exists(vqid)) begin
+        foreach (retired[vqid].inflight[cid]) begin
+          qp[vqid].inflight[cid] = retired[vqid].inflight[cid];
+        end
+      end
       retired[vqid] = qp[vqid];
       pq_vqid.delete(qp[vqid].pq);
       qp.delete(vqid);
     end
   endfunction
 
-  function void reuse_queue(int vqid, int sq_size, int cq_size);
-    int cid = retired.exists(vqid) ? retired[vqid].next_cid : 0;
-    int pq = retired[vqid].pq;
-    add_queue(vqid, pq, sq_size, cq_size);
-    qp[vqid].next_cid = (cid + 4096) % 65536;
-    retired.delete(vqid);
+  // The SQ is created again on its old CQ, so the CQ's head and phase carry over.
+  // The retired pair stays to take the aborted completions still in that CQ.
+  function void reuse_queue(int vqid, int sq_size);
+    vqm_queue_pair old = retired[vqid];
+    vqm_queue_pair pair = new();
+    pair.vqid = vqid;
+    pair.pq = old.pq;
+    pair.sq_size = sq_size;
+    pair.cq_size = old.cq_size;
+    pair.cq_head = old.cq_head;
+    pair.cq_phase = old.cq_phase;
+    pair.unread = old.unread;
+    pair.next_cid = (old.next_cid + 4096) % 65536;
+    mem.sq[old.pq].delete();
+    qp[vqid] = pair;
+    pq_vqid[old.pq] = vqid;
   endfunction
 
   // a function reset ends every command of the function without a completion

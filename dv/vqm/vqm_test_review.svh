@@ -165,7 +165,7 @@ class vqm_test_review extends vqm_test;
       env.fn_hosts[fn].retire_queue(v);
       env.wait_cycles(rng.below(200));
       env.vfw.expect_result(OP_CREATE_SQ, fn, v, 1, 15, RES_OK);
-      env.fn_hosts[fn].reuse_queue(v, 15, 31);
+      env.fn_hosts[fn].reuse_queue(v, 15);
     end
     cfg.drop_permille = 0;
     drain();
