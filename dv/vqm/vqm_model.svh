@@ -335,7 +335,7 @@ class vqm_model;
     while (slot_raises[f].size() > 0 && slot_raises[f][0].at + 5 <= cycle) begin
       void'(slot_raises[f].pop_front());
     end
-    foreach (slot_raises[f][i]) begin
+    for (int i = 0; i < slot_raises[f].size(); i++) begin
       if (slot_raises[f][i].at + lag > cycle) begin
         sum += slot_raises[f][i].amount;
       end
@@ -373,7 +373,7 @@ class vqm_model;
     while (credit_raises[cq].size() > 0 && credit_raises[cq][0].at + 4 <= cycle) begin
       void'(credit_raises[cq].pop_front());
     end
-    foreach (credit_raises[cq][i]) begin
+    for (int i = 0; i < credit_raises[cq].size(); i++) begin
       sum += credit_raises[cq][i].amount;
     end
     foreach (cqh_pq_queue[i]) begin
