@@ -48,6 +48,11 @@ typedef struct {
 
 // transaction-level reference model of sqs_vqm, sampled between clock edges
 class vqm_model;
+  // The reset engine may take about a cycle per function to end a teardown that has
+  // nothing to delete, and the specification gives only its earliest cycle, so the
+  // VF's levels and state are allowed to trail the model by that much more.
+  localparam int SETTLE = 24 + NUM_FN;
+
   virtual sqs_vqm_if vif;
   virtual sqs_eru_if eif;
   vqm_cqp cqp;
@@ -55,6 +60,7 @@ class vqm_model;
   sqs_ledger ledger;
   longint cycle;
   int checks;
+  int longest_trail;
 
   // function table
   bit online[NUM_FN];
@@ -498,7 +504,7 @@ class vqm_model;
       RC_FATAL, RC_OFFLINE: begin rank = 2; target = FN_FAILED; end
       default: begin rank = 1; target = FN_SHN_DONE; end
     endcase
-    if (cause == RC_FATAL) begin
+    if (cause == RC_FATAL && state[f] inside {FN_ENABLING, FN_READY, FN_SHN_WAIT, FN_RESETTING}) begin
       fatal_cause[f] = 1;
     end
     if (state[f] == FN_RESETTING) begin
@@ -597,12 +603,15 @@ class vqm_model;
       if (vif.o_vf_csts_rdy[f-1] !== rdy || seen_cfs !== cfs || vif.o_vf_csts_shst[f-1] !== shst
           || vif.o_vf_flr_ack[f-1] !== ack) begin
         mismatch[f]++;
-        if (mismatch[f] == 24) begin
+        if (mismatch[f] == SETTLE) begin
           error($sformatf("VF %0d: RDY %b CFS %b SHST %b ack %b, expected %b %b %b %b in state %s", f,
                           vif.o_vf_csts_rdy[f-1], seen_cfs, vif.o_vf_csts_shst[f-1], vif.o_vf_flr_ack[f-1],
                           rdy, cfs, shst, ack, state[f].name()));
         end
       end else begin
+        if (mismatch[f] > longest_trail) begin
+          longest_trail = mismatch[f];
+        end
         mismatch[f] = 0;
       end
     end
@@ -1453,6 +1462,7 @@ class vqm_model;
   function int report();
     $display("vqm model: %0d grants, %0d doorbells (%0d invalid), %0d completions dropped, %0d checks", grants,
              doorbells, db_errors, drops, checks);
+    $display("vqm model: CSTS levels trailed the model by up to %0d cycles", longest_trail);
     return 0;
   endfunction
 endclass

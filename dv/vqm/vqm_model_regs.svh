@@ -132,7 +132,7 @@
         if (slverr) begin
           error({name, " read with PSLVERR"});
         end
-        if (f == 0 ? !recent(ctrl_changed, 4) : (!recent(state_changed[f], 24) && state[f] != FN_RESETTING)) begin
+        if (f == 0 ? !recent(ctrl_changed, 4) : (!recent(state_changed[f], SETTLE) && state[f] != FN_RESETTING)) begin
           if (data[3:0] != state_code(f)) begin
             error($sformatf("%s state %0d, expected %0d", name, data[3:0], state_code(f)));
           end
