@@ -40,6 +40,15 @@ class vqm_hw_port;
     return req;
   endfunction
 
+  function bit holds(int fn, int addr);
+    foreach (queue[i]) begin
+      if (queue[i].fn == fn && queue[i].addr == addr) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   function void sample(longint cycle);
     now = cycle;
     if (valid && vif.o_hw_ready) begin
