@@ -342,11 +342,36 @@ The count is at most the smallest of 8, the entries from the fetch head to the
 tail or to the end of the SQ (a grant never wraps), the owner's free slots and
 the bound CQ's credits. The fetch head then advances by the count, wrapping to
 0 past the SQ's last entry. Each grant is sized on the state left by every
-grant before it, so back-to-back grants never exceed a limit. Changes that
-raise a limit (fetch returns, releases, refused inserts, CQ head doorbells,
-SQ tail doorbells, a new minimum) reach the sizing up to three cycles late, so
-a grant may be smaller than the limit of its cycle, never larger. A queue that
-has just been created gets no grant for three cycles.
+grant before it, so back-to-back grants never exceed a limit. A queue that has
+just been created gets no grant for three cycles.
+
+A grant is sized in the cycle before it is first offered on ``o_fetch``.
+Changes that raise a limit reach the sizing late, so a grant may be smaller
+than the limit of its cycle, never larger. A change made by the event of cycle
+``E`` below is seen by exactly the grants first offered in cycle ``E + n`` or
+later, and by none offered earlier.
+
+=============================== =============================== ============ ===
+event                           cycle ``E``                     limit        n
+=============================== =============================== ============ ===
+fetch return with dropped       its ``i_fret`` handshake        free slots,  4
+entries                                                         credits
+refused insert                  ``i_ins_rsp_valid`` high with   free slots,  4
+                                ``i_ins_rsp_ok`` low            credits
+completion passed               first cycle it is offered on    free slots   4
+                                ``o_cqp``
+completion dropped              its ``o_cqe_drop_valid`` cycle  free slots,  4
+                                                                credits
+valid CQ head doorbell          first cycle its head is on      credits      4
+                                ``o_cqh``
+valid SQ tail doorbell          the cycle it is checked (see    entries      3
+                                `Doorbells`_)
+=============================== =============================== ============ ===
+
+Of the free slots, the terms of the cap and the minimum (``cap[f] - count[f]``
+and ``min[f] - count[f]``) follow at the ``n`` shown. The shared term
+(``pool - pool_use``) follows one cycle later, at ``n = 5`` for the first four
+events.
 
 Functions are served by deficit round robin counted in commands. Each function
 has a deficit, and each grant subtracts its count from its function's deficit.
@@ -396,7 +421,10 @@ zero-based size at its creation.
 
 The SQ head reported in a completion (``o_cqp_sq_head``) is the SQ's consumed
 head, which advances by the count of each fetch return, so it never passes an
-entry that has not been read.
+entry that has not been read. The head is read in the cycle before the
+completion is first offered on ``o_cqp`` (cycle ``P``). It includes every
+fetch return whose ``i_fret`` handshake lies in cycle ``P - 3`` or earlier and
+none of a later cycle.
 
 Completions
 -----------
