@@ -530,6 +530,11 @@ makes that VF fatal. A fatal VF in READY, SHN_WAIT or ENABLING runs
 its teardown to FAILED. Events on a VF's I/O queues stay with the queue, as
 Squaresail-ERU handles them.
 
+A VF is counted in FN_FATAL, and the FN_FATAL interrupt is set, when its
+teardown ends in FAILED after a fatal event in ENABLING, READY, SHN_WAIT or
+RESETTING, whichever trigger ranked first. This includes a teardown that the
+queue clear ends. Several VFs that end so in one cycle are each counted.
+
 Controller reset of Squaresail-ERU. When the controller state of
 Squaresail-ERU leaves READY, SHN_WAIT and SHN_DONE for RESETTING or FATAL,
 every VF goes offline, and every VF whose CC.EN is 1 sets CFS. The queue

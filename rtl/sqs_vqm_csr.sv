@@ -18,24 +18,25 @@ module sqs_vqm_csr
     output logic        o_irq,
 
     // function table
-    output logic                                  o_cfg_valid,
-    output logic       [  FN_W-1:0]               o_cfg_fn,
-    output cfg_field_e                            o_cfg_field,
-    output logic       [      31:0]               o_cfg_data,
-    input  logic                                  i_cfg_done,
-    input  logic                                  i_cfg_err,
-    input  logic       [NUM_FN-1:0]               i_fn_online,
-    input  logic       [NUM_FN-1:0][    PQ_W-1:0] i_fn_base,
-    input  logic       [NUM_FN-1:0][PQ_CNT_W-1:0] i_fn_count,
-    input  logic       [NUM_FN-1:0][  SLOT_W-1:0] i_fn_min,
-    input  logic       [NUM_FN-1:0][  SLOT_W-1:0] i_fn_cap,
-    input  logic       [NUM_FN-1:0][WEIGHT_W-1:0] i_fn_weight,
-    input  fn_state_e  [NUM_FN-1:0]               i_fn_state,
-    input  logic       [NUM_FN-1:0][  SLOT_W-1:0] i_fn_inflight,
-    input  logic                                  i_fn_fatal,
-    input  logic       [NUM_VF-1:0]               i_vf_csts_rdy,
-    input  logic       [NUM_VF-1:0]               i_vf_csts_cfs,
-    input  logic       [NUM_VF-1:0][         1:0] i_vf_csts_shst,
+    output logic                                    o_cfg_valid,
+    output logic       [    FN_W-1:0]               o_cfg_fn,
+    output cfg_field_e                              o_cfg_field,
+    output logic       [        31:0]               o_cfg_data,
+    input  logic                                    i_cfg_done,
+    input  logic                                    i_cfg_err,
+    input  logic       [  NUM_FN-1:0]               i_fn_online,
+    input  logic       [  NUM_FN-1:0][    PQ_W-1:0] i_fn_base,
+    input  logic       [  NUM_FN-1:0][PQ_CNT_W-1:0] i_fn_count,
+    input  logic       [  NUM_FN-1:0][  SLOT_W-1:0] i_fn_min,
+    input  logic       [  NUM_FN-1:0][  SLOT_W-1:0] i_fn_cap,
+    input  logic       [  NUM_FN-1:0][WEIGHT_W-1:0] i_fn_weight,
+    input  fn_state_e  [  NUM_FN-1:0]               i_fn_state,
+    input  logic       [  NUM_FN-1:0][  SLOT_W-1:0] i_fn_inflight,
+    input  logic                                    i_fn_fatal,
+    input  logic       [VF_CNT_W-1:0]               i_fn_fatal_count,
+    input  logic       [  NUM_VF-1:0]               i_vf_csts_rdy,
+    input  logic       [  NUM_VF-1:0]               i_vf_csts_cfs,
+    input  logic       [  NUM_VF-1:0][         1:0] i_vf_csts_shst,
 
     // firmware fifos
     output logic           o_push_valid,
@@ -121,6 +122,7 @@ module sqs_vqm_csr
   logic     [             31:0]            cmd_b_r;
   logic     [             31:0]            cmd_c_r;
   logic     [    NUM_COUNT-1:0][CNT_W-1:0] count_r;
+  logic     [          CNT_W:0]            fatal_sum;
 
   // doorbell error fifo
   logic                                    dberr_push_ready;
@@ -359,6 +361,8 @@ module sqs_vqm_csr
   assign o_irq = (int_status_r & int_enable_r) != '0;
 
   // counters, saturating, cleared by a write
+  assign fatal_sum = (CNT_W + 1)'(count_r[CNT_FN_FATAL]) + (CNT_W + 1)'(i_fn_fatal_count);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
@@ -366,6 +370,8 @@ module sqs_vqm_csr
       for (int c = 0; c < NUM_COUNT; c++) begin
         if (write && offset[11:5] == REG_COUNT[11:5] && offset[4:2] == 3'(c)) begin
           count_r[c] <= '0;
+        end else if (c == int'(CNT_FN_FATAL)) begin
+          count_r[c] <= fatal_sum[CNT_W] ? '1 : fatal_sum[CNT_W-1:0];
         end else if (i_count_pulse[c] && count_r[c] != '1) begin
           count_r[c] <= count_r[c] + 1'b1;
         end
@@ -374,7 +380,7 @@ module sqs_vqm_csr
   end
 
   assign o_shn_timeout = shn_timeout_r;
-  assign unused_inputs = ^{i_apb_pprot, i_apb_paddr[1:0], dberr_count};
+  assign unused_inputs = ^{i_apb_pprot, i_apb_paddr[1:0], dberr_count, i_count_pulse[CNT_FN_FATAL]};
 
   // assertions
 `ifndef SYNTHESIS

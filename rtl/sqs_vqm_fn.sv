@@ -94,12 +94,13 @@ module sqs_vqm_fn
     input logic [TIMEOUT_W-1:0] i_shn_timeout,
 
     // per-function permissions and view
-    output logic      [NUM_FN-1:0] o_fn_db_ok,
-    output logic      [NUM_FN-1:0] o_fn_grant_ok,
-    output logic      [NUM_FN-1:0] o_fn_cpl_drop,
-    output logic      [NUM_FN-1:0] o_fn_cmd_ok,
-    output fn_state_e [NUM_FN-1:0] o_fn_state,
-    output logic                   o_fn_fatal
+    output logic      [  NUM_FN-1:0] o_fn_db_ok,
+    output logic      [  NUM_FN-1:0] o_fn_grant_ok,
+    output logic      [  NUM_FN-1:0] o_fn_cpl_drop,
+    output logic      [  NUM_FN-1:0] o_fn_cmd_ok,
+    output fn_state_e [  NUM_FN-1:0] o_fn_state,
+    output logic                     o_fn_fatal,
+    output logic      [VF_CNT_W-1:0] o_fn_fatal_count
 );
 
   localparam int FLR_STAGES = 2;
@@ -158,6 +159,9 @@ module sqs_vqm_fn
   logic         [    NUM_VF-1:0]                scan_sel;
   logic         [    NUM_VF-1:0]                load;
   logic         [    NUM_VF-1:0]                fatal_end;
+  logic         [    NUM_VF-1:0]                fatal_seen_r;
+  logic         [    NUM_VF-1:0]                fatal_seen_nxt;
+  logic         [    NUM_VF-1:0]                fatal_now;
   logic         [    NUM_VF-1:0]                quiet_nxt;
 
   // vf levels
@@ -237,6 +241,8 @@ module sqs_vqm_fn
   fn_state_e    [    NUM_FN-1:0]                fn_state_r;
   logic         [    NUM_FN-1:0]                quiet_r;
   logic                                         fn_fatal_r;
+  logic         [  VF_CNT_W-1:0]                fatal_count;
+  logic         [  VF_CNT_W-1:0]                fatal_count_r;
 
   logic                                         unused_inputs;
 
@@ -420,6 +426,8 @@ module sqs_vqm_fn
         default: trig = RC_NONE;
       endcase
       cause_now = (cause_rank(trig) > cause_rank(cause_r[vf])) ? trig : cause_r[vf];
+      fatal_now[vf] = fatal_hit_r[vf] && (state_r[vf] == FN_ENABLING || state_r[vf] == FN_READY
+          || state_r[vf] == FN_SHN_WAIT || state_r[vf] == FN_RESETTING);
     end
 
     always_comb begin
@@ -431,7 +439,6 @@ module sqs_vqm_fn
       finish         = 1'b0;
       empty_set      = 1'b0;
       load[vf]       = 1'b0;
-      fatal_end[vf]  = 1'b0;
 
       // triggers and waits that need no look at the range
       if (state_r[vf] == FN_RESETTING) begin
@@ -592,8 +599,13 @@ module sqs_vqm_fn
         state_nxt[vf] = end_state(cause_now);
         job_nxt[vf]   = JOB_IDLE;
         cause_nxt[vf] = RC_NONE;
-        fatal_end[vf] = apply && cause_now == RC_FATAL;
       end
+
+      // A fatal event counts when its teardown ends in FAILED, whatever cause
+      // ranked first and also when the queue clear ends the teardown.
+      fatal_end[vf] = state_nxt[vf] == FN_FAILED && state_r[vf] != FN_FAILED
+          && (fatal_seen_r[vf] || fatal_now[vf]);
+      fatal_seen_nxt[vf] = state_nxt[vf] == FN_RESETTING && (fatal_seen_r[vf] || fatal_now[vf]);
 
       eng_out_nxt[vf] = eng_out_r[vf] + ENG_OUT_W'(load[vf]) - ENG_OUT_W'(edone_hit);
       stale_nxt[vf] = changed || (stale_r[vf] && !scan_sel[vf]);
@@ -627,6 +639,7 @@ module sqs_vqm_fn
         cursor_r[vf]     <= '0;
         eng_out_r[vf]    <= '0;
         timer_r[vf]      <= '0;
+        fatal_seen_r[vf] <= 1'b0;
         empty_r[vf]      <= 1'b0;
         stale_r[vf]      <= 1'b0;
         rdy_r[vf]        <= 1'b0;
@@ -641,14 +654,15 @@ module sqs_vqm_fn
         fn_state_r[vf+1] <= FN_DISABLED;
         quiet_r[vf+1]    <= 1'b0;
       end else begin
-        state_r[vf]   <= state_nxt[vf];
-        job_r[vf]     <= job_nxt[vf];
-        cause_r[vf]   <= cause_nxt[vf];
-        cursor_r[vf]  <= cursor_nxt[vf];
-        eng_out_r[vf] <= eng_out_nxt[vf];
-        timer_r[vf]   <= timer_nxt[vf];
-        empty_r[vf]   <= empty_nxt[vf];
-        stale_r[vf]   <= stale_nxt[vf];
+        state_r[vf]      <= state_nxt[vf];
+        job_r[vf]        <= job_nxt[vf];
+        cause_r[vf]      <= cause_nxt[vf];
+        cursor_r[vf]     <= cursor_nxt[vf];
+        eng_out_r[vf]    <= eng_out_nxt[vf];
+        timer_r[vf]      <= timer_nxt[vf];
+        fatal_seen_r[vf] <= fatal_seen_nxt[vf];
+        empty_r[vf]      <= empty_nxt[vf];
+        stale_r[vf]      <= stale_nxt[vf];
         // a teardown holds the levels of the state before it
         if (state_nxt[vf] != FN_RESETTING) begin
           rdy_r[vf] <= state_nxt[vf] == FN_READY || state_nxt[vf] == FN_SHN_WAIT
@@ -754,6 +768,16 @@ module sqs_vqm_fn
     end
   end
 
+  // a queue clear can end several fatal teardowns at once
+  always_comb begin
+    fatal_count = '0;
+    for (int vf = 0; vf < NUM_VF; vf++) begin
+      if (fatal_end[vf]) begin
+        fatal_count += VF_CNT_W'(1);
+      end
+    end
+  end
+
   // the pf follows the controller of sqs_eru
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -764,6 +788,7 @@ module sqs_vqm_fn
       fn_state_r[0] <= FN_DISABLED;
       quiet_r[0]    <= 1'b0;
       fn_fatal_r    <= 1'b0;
+      fatal_count_r <= '0;
     end else begin
       db_ok_r[0]    <= ctrl_ready || i_ctrl_state == CST_SHN_WAIT;
       grant_ok_r[0] <= ctrl_ready;
@@ -772,6 +797,7 @@ module sqs_vqm_fn
       fn_state_r[0] <= ctrl_ready ? FN_READY : FN_DISABLED;
       quiet_r[0]    <= i_ctrl_state == CST_DISABLED;
       fn_fatal_r    <= |fatal_end;
+      fatal_count_r <= fatal_count;
     end
   end
 
@@ -801,6 +827,7 @@ module sqs_vqm_fn
   assign o_fn_cmd_ok = cmd_ok_r;
   assign o_fn_state = fn_state_r;
   assign o_fn_fatal = fn_fatal_r;
+  assign o_fn_fatal_count = fatal_count_r;
 
   // The teardown waits on the live bits alone, and the pf entries of the
   // table are not needed here.

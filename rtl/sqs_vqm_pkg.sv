@@ -13,6 +13,7 @@ package sqs_vqm_pkg;
   // field widths
   parameter int FN_W = (NUM_FN > 2) ? $clog2(NUM_FN) : 1;
   parameter int VF_W = (NUM_VF > 2) ? $clog2(NUM_VF) : 1;
+  parameter int VF_CNT_W = $clog2(NUM_VF + 1);
   parameter int PQ_W = sqs_pkg::QID_W;
   parameter int PQ_CNT_W = $clog2(NUM_PQ + 1);
   parameter int SLOT_W = sqs_pkg::TAG_CNT_W;
