@@ -402,6 +402,13 @@ their count above their minimum. The free slots of function ``f`` are
 
 or 0 where that is negative.
 
+A new minimum takes effect at the end of its FN_MIN write. Every grant first
+offered after the cycle in which the write ends (``o_apb_pready`` high) is
+sized on it, while a grant offered up to that cycle may still be sized on the
+minimum before the write. An accepted FN_MIN write ends two cycles later than
+the other writes to the function table, so the shared pool has the new
+minimum by then.
+
 The count of a function rises by the count of each grant and falls by one for
 every completion that ``sqs_vqm`` passes to the CQ post engine or drops, every
 insert that Squaresail-ERU refuses (``i_ins_rsp_ok`` low) for one of its SQs,

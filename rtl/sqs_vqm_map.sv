@@ -32,10 +32,12 @@ module sqs_vqm_map
   localparam logic [31:0] TAGS = NUM_TAGS;
   localparam logic [FIELD_W:0] PQS = (FIELD_W + 1)'(NUM_PQ);
 
-  typedef enum logic [1:0] {
-    CFG_IDLE  = 2'd0,
-    CFG_CHECK = 2'd1,
-    CFG_DONE  = 2'd2
+  typedef enum logic [2:0] {
+    CFG_IDLE   = 3'd0,
+    CFG_CHECK  = 3'd1,
+    CFG_POOL_1 = 3'd2,
+    CFG_POOL_2 = 3'd3,
+    CFG_DONE   = 3'd4
   } cfg_state_e;
 
   // table
@@ -97,9 +99,22 @@ module sqs_vqm_map
             state_r     <= CFG_CHECK;
           end
         end
+        // The scheduler's free pool shows a new minimum two cycles after the
+        // table, so an accepted minimum ends its write only then.
         CFG_CHECK: begin
+          if (write_ok && req_field_r == CFG_MIN) begin
+            state_r <= CFG_POOL_1;
+          end else begin
+            done_r  <= 1'b1;
+            err_r   <= !write_ok;
+            state_r <= CFG_DONE;
+          end
+        end
+        CFG_POOL_1: begin
+          state_r <= CFG_POOL_2;
+        end
+        CFG_POOL_2: begin
           done_r  <= 1'b1;
-          err_r   <= !write_ok;
           state_r <= CFG_DONE;
         end
         default: begin
