@@ -771,9 +771,9 @@ fn_grant_ok                       fn,      function may be granted fetch
                                   sched
 fn_cpl_drop                       fn, cpl  function's completions dropped
 fn_cmd_ok                         fn, cmd  function takes firmware commands
-fn_state, fn_fatal,               fn, csr  state view, pulse and number of
-fn_fatal_count                             teardowns ended in FAILED after a
-                                           fatal event
+fn_state, fn_fatal,               fn, csr  state view, VFs whose teardown
+vf_fatal_end                               ended in FAILED after a fatal
+                                           event (a bit each and their OR)
 vf_reg_clear                      fn, host pulse, reset the VF's registers
 vf_cc_en, vf_cc_shn, vf_asqs,     host, fn VF register values
 vf_acqs, vf_asq, vf_acq

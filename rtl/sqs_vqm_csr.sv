@@ -18,25 +18,25 @@ module sqs_vqm_csr
     output logic        o_irq,
 
     // function table
-    output logic                                    o_cfg_valid,
-    output logic       [    FN_W-1:0]               o_cfg_fn,
-    output cfg_field_e                              o_cfg_field,
-    output logic       [        31:0]               o_cfg_data,
-    input  logic                                    i_cfg_done,
-    input  logic                                    i_cfg_err,
-    input  logic       [  NUM_FN-1:0]               i_fn_online,
-    input  logic       [  NUM_FN-1:0][    PQ_W-1:0] i_fn_base,
-    input  logic       [  NUM_FN-1:0][PQ_CNT_W-1:0] i_fn_count,
-    input  logic       [  NUM_FN-1:0][  SLOT_W-1:0] i_fn_min,
-    input  logic       [  NUM_FN-1:0][  SLOT_W-1:0] i_fn_cap,
-    input  logic       [  NUM_FN-1:0][WEIGHT_W-1:0] i_fn_weight,
-    input  fn_state_e  [  NUM_FN-1:0]               i_fn_state,
-    input  logic       [  NUM_FN-1:0][  SLOT_W-1:0] i_fn_inflight,
-    input  logic                                    i_fn_fatal,
-    input  logic       [VF_CNT_W-1:0]               i_fn_fatal_count,
-    input  logic       [  NUM_VF-1:0]               i_vf_csts_rdy,
-    input  logic       [  NUM_VF-1:0]               i_vf_csts_cfs,
-    input  logic       [  NUM_VF-1:0][         1:0] i_vf_csts_shst,
+    output logic                                  o_cfg_valid,
+    output logic       [  FN_W-1:0]               o_cfg_fn,
+    output cfg_field_e                            o_cfg_field,
+    output logic       [      31:0]               o_cfg_data,
+    input  logic                                  i_cfg_done,
+    input  logic                                  i_cfg_err,
+    input  logic       [NUM_FN-1:0]               i_fn_online,
+    input  logic       [NUM_FN-1:0][    PQ_W-1:0] i_fn_base,
+    input  logic       [NUM_FN-1:0][PQ_CNT_W-1:0] i_fn_count,
+    input  logic       [NUM_FN-1:0][  SLOT_W-1:0] i_fn_min,
+    input  logic       [NUM_FN-1:0][  SLOT_W-1:0] i_fn_cap,
+    input  logic       [NUM_FN-1:0][WEIGHT_W-1:0] i_fn_weight,
+    input  fn_state_e  [NUM_FN-1:0]               i_fn_state,
+    input  logic       [NUM_FN-1:0][  SLOT_W-1:0] i_fn_inflight,
+    input  logic                                  i_fn_fatal,
+    input  logic       [NUM_VF-1:0]               i_vf_fatal_end,
+    input  logic       [NUM_VF-1:0]               i_vf_csts_rdy,
+    input  logic       [NUM_VF-1:0]               i_vf_csts_cfs,
+    input  logic       [NUM_VF-1:0][         1:0] i_vf_csts_shst,
 
     // firmware fifos
     output logic           o_push_valid,
@@ -80,6 +80,8 @@ module sqs_vqm_csr
   localparam int INT_FN_FATAL = 3;
   localparam int DBERR_W = $bits(dberr_t);
   localparam int DBERR_COUNT_W = $clog2(DBERR_DEPTH + 1);
+  localparam int PART_W = 8;
+  localparam int NUM_PART = CNT_W / PART_W;
 
   // function table words
   typedef enum logic [2:0] {
@@ -94,44 +96,47 @@ module sqs_vqm_csr
   } fn_word_e;
 
   // access
-  logic                                    awake_r;
-  logic                                    ready_r;
-  logic     [              9:0]            word_r;
-  logic     [             11:0]            offset;
-  logic                                    access;
-  logic                                    strobe_full;
-  logic                                    mapped;
-  logic                                    writable;
-  logic     [             31:0]            read_data;
-  logic                                    in_fn;
-  logic     [              5:0]            fn_index;
-  logic     [         FN_W-1:0]            fn_sel;
-  logic                                    fn_mapped;
-  fn_word_e                                fn_word;
-  logic                                    cfg_write;
-  logic                                    cfg_busy_r;
-  logic                                    write;
-  logic                                    wait_cfg;
-  logic                                    push_refused;
+  logic                                       awake_r;
+  logic                                       ready_r;
+  logic     [              9:0]               word_r;
+  logic     [             11:0]               offset;
+  logic                                       access;
+  logic                                       strobe_full;
+  logic                                       mapped;
+  logic                                       writable;
+  logic     [             31:0]               read_data;
+  logic                                       in_fn;
+  logic     [              5:0]               fn_index;
+  logic     [         FN_W-1:0]               fn_sel;
+  logic                                       fn_mapped;
+  fn_word_e                                   fn_word;
+  logic                                       cfg_write;
+  logic                                       cfg_busy_r;
+  logic                                       write;
+  logic                                       wait_cfg;
+  logic                                       push_refused;
 
   // registers
-  logic     [      NUM_INT-1:0]            int_status_r;
-  logic     [      NUM_INT-1:0]            int_enable_r;
-  logic     [    TIMEOUT_W-1:0]            shn_timeout_r;
-  logic     [             31:0]            cmd_a_r;
-  logic     [             31:0]            cmd_b_r;
-  logic     [             31:0]            cmd_c_r;
-  logic     [    NUM_COUNT-1:0][CNT_W-1:0] count_r;
-  logic     [          CNT_W:0]            fatal_sum;
+  logic     [      NUM_INT-1:0]               int_status_r;
+  logic     [      NUM_INT-1:0]               int_enable_r;
+  logic     [    TIMEOUT_W-1:0]               shn_timeout_r;
+  logic     [             31:0]               cmd_a_r;
+  logic     [             31:0]               cmd_b_r;
+  logic     [             31:0]               cmd_c_r;
+  logic     [    NUM_COUNT-1:0][   CNT_W-1:0] count_r;
+  logic     [    NUM_COUNT-1:0][   CNT_W-1:0] count_nxt;
+  logic     [    NUM_COUNT-1:0][NUM_PART-1:0] full_r;
+  logic     [    NUM_COUNT-1:0][NUM_PART-1:0] full_nxt;
+  logic     [    NUM_COUNT-1:0][VF_CNT_W-1:0] count_add;
 
   // doorbell error fifo
-  logic                                    dberr_push_ready;
-  logic                                    dberr_head_valid;
-  dberr_t                                  dberr_head;
-  logic                                    dberr_pop;
-  logic     [DBERR_COUNT_W-1:0]            dberr_count;
-  logic                                    dberr_lost_r;
-  logic                                    unused_inputs;
+  logic                                       dberr_push_ready;
+  logic                                       dberr_head_valid;
+  dberr_t                                     dberr_head;
+  logic                                       dberr_pop;
+  logic     [DBERR_COUNT_W-1:0]               dberr_count;
+  logic                                       dberr_lost_r;
+  logic                                       unused_inputs;
 
   // access phase
   always_ff @(posedge i_clk) begin
@@ -361,21 +366,63 @@ module sqs_vqm_csr
   assign o_irq = (int_status_r & int_enable_r) != '0;
 
   // counters, saturating, cleared by a write
-  assign fatal_sum = (CNT_W + 1)'(count_r[CNT_FN_FATAL]) + (CNT_W + 1)'(i_fn_fatal_count);
+  always_comb begin
+    for (int c = 0; c < NUM_COUNT; c++) begin
+      count_add[c]    = '0;
+      count_add[c][0] = i_count_pulse[c];
+    end
+    // a queue clear can end several fatal teardowns at once
+    count_add[CNT_FN_FATAL] = '0;
+    for (int vf = 0; vf < NUM_VF; vf++) begin
+      if (i_vf_fatal_end[vf]) begin
+        count_add[CNT_FN_FATAL] += VF_CNT_W'(1);
+      end
+    end
+  end
+
+  // Each counter is kept in bytes with a flag per byte that is set while the
+  // byte is all ones. A carry out of the low byte then moves the higher bytes
+  // in the same cycle, and no carry runs through more than one byte.
+  always_comb begin
+    for (int c = 0; c < NUM_COUNT; c++) begin
+      logic [PART_W:0] low;
+      logic            carry;
+
+      count_nxt[c] = count_r[c];
+      full_nxt[c]  = full_r[c];
+      low          = (PART_W + 1)'(count_r[c][PART_W-1:0]) + (PART_W + 1)'(count_add[c]);
+      carry        = low[PART_W];
+
+      if (!(&full_r[c])) begin
+        count_nxt[c][PART_W-1:0] = low[PART_W-1:0];
+        full_nxt[c][0] = &low[PART_W-1:0];
+        for (int part = 1; part < NUM_PART; part++) begin
+          if (carry) begin
+            count_nxt[c][part*PART_W+:PART_W] = count_r[c][part*PART_W+:PART_W] + 1'b1;
+            full_nxt[c][part] = count_r[c][part*PART_W+:PART_W] == {{PART_W - 1{1'b1}}, 1'b0};
+          end
+          carry = carry && full_r[c][part];
+        end
+        if (carry) begin
+          count_nxt[c] = '1;
+          full_nxt[c]  = '1;
+        end
+      end
+
+      if (write && offset[11:5] == REG_COUNT[11:5] && offset[4:2] == 3'(c)) begin
+        count_nxt[c] = '0;
+        full_nxt[c]  = '0;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
+      full_r  <= '0;
     end else begin
-      for (int c = 0; c < NUM_COUNT; c++) begin
-        if (write && offset[11:5] == REG_COUNT[11:5] && offset[4:2] == 3'(c)) begin
-          count_r[c] <= '0;
-        end else if (c == int'(CNT_FN_FATAL)) begin
-          count_r[c] <= fatal_sum[CNT_W] ? '1 : fatal_sum[CNT_W-1:0];
-        end else if (i_count_pulse[c] && count_r[c] != '1) begin
-          count_r[c] <= count_r[c] + 1'b1;
-        end
-      end
+      count_r <= count_nxt;
+      full_r  <= full_nxt;
     end
   end
 
@@ -396,6 +443,14 @@ module sqs_vqm_csr
       o_cfg_valid && !i_cfg_done |=> o_cfg_valid && $stable(
       {o_cfg_fn, o_cfg_field, o_cfg_data}
   ));
+
+  for (genvar c = 0; c < NUM_COUNT; c++) begin : g_count_check
+    for (genvar part = 0; part < NUM_PART; part++) begin : g_part
+      a_full_flag :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          full_r[c][part] == (&count_r[c][part*PART_W+:PART_W]));
+    end
+  end
 
   a_push_with_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_push_valid |-> i_push_ready);

@@ -94,13 +94,13 @@ module sqs_vqm_fn
     input logic [TIMEOUT_W-1:0] i_shn_timeout,
 
     // per-function permissions and view
-    output logic      [  NUM_FN-1:0] o_fn_db_ok,
-    output logic      [  NUM_FN-1:0] o_fn_grant_ok,
-    output logic      [  NUM_FN-1:0] o_fn_cpl_drop,
-    output logic      [  NUM_FN-1:0] o_fn_cmd_ok,
-    output fn_state_e [  NUM_FN-1:0] o_fn_state,
-    output logic                     o_fn_fatal,
-    output logic      [VF_CNT_W-1:0] o_fn_fatal_count
+    output logic      [NUM_FN-1:0] o_fn_db_ok,
+    output logic      [NUM_FN-1:0] o_fn_grant_ok,
+    output logic      [NUM_FN-1:0] o_fn_cpl_drop,
+    output logic      [NUM_FN-1:0] o_fn_cmd_ok,
+    output fn_state_e [NUM_FN-1:0] o_fn_state,
+    output logic                   o_fn_fatal,
+    output logic      [NUM_VF-1:0] o_vf_fatal_end
 );
 
   localparam int FLR_STAGES = 2;
@@ -109,6 +109,8 @@ module sqs_vqm_fn
   localparam int ENG_OUT_W = HTICKET_W + 2;
   localparam logic [1:0] SHN_NORMAL = 2'b01;
   localparam logic [1:0] SHN_ABRUPT = 2'b10;
+  localparam int PART_W = 8;
+  localparam int NUM_PART = TIMEOUT_W / PART_W;
 
   // what a vf is doing inside its state
   typedef enum logic [3:0] {
@@ -148,6 +150,9 @@ module sqs_vqm_fn
   logic         [    NUM_VF-1:0][ENG_OUT_W-1:0] eng_out_nxt;
   logic         [    NUM_VF-1:0][TIMEOUT_W-1:0] timer_r;
   logic         [    NUM_VF-1:0][TIMEOUT_W-1:0] timer_nxt;
+  logic         [    NUM_VF-1:0][ NUM_PART-1:0] timer_zero_r;
+  logic         [    NUM_VF-1:0][ NUM_PART-1:0] timer_zero_nxt;
+  logic         [  NUM_PART-1:0]                timeout_zero;
   logic         [    NUM_VF-1:0]                empty_r;
   logic         [    NUM_VF-1:0]                empty_nxt;
   logic         [    NUM_VF-1:0]                stale_r;
@@ -240,9 +245,7 @@ module sqs_vqm_fn
   logic         [    NUM_FN-1:0]                cmd_ok_r;
   fn_state_e    [    NUM_FN-1:0]                fn_state_r;
   logic         [    NUM_FN-1:0]                quiet_r;
-  logic                                         fn_fatal_r;
-  logic         [  VF_CNT_W-1:0]                fatal_count;
-  logic         [  VF_CNT_W-1:0]                fatal_count_r;
+  logic         [    NUM_VF-1:0]                fatal_end_r;
 
   logic                                         unused_inputs;
 
@@ -394,6 +397,7 @@ module sqs_vqm_fn
     logic               changed;
     logic               finish;
     logic               clear_hit;
+    logic               borrow;
     logic               empty_set;
     logic               quiet_cand;
     reset_cause_e       trig;
@@ -431,14 +435,16 @@ module sqs_vqm_fn
     end
 
     always_comb begin
-      state_nxt[vf]  = state_r[vf];
-      job_nxt[vf]    = job_r[vf];
-      cause_nxt[vf]  = cause_r[vf];
-      cursor_nxt[vf] = cursor_r[vf];
-      timer_nxt[vf]  = timer_r[vf];
-      finish         = 1'b0;
-      empty_set      = 1'b0;
-      load[vf]       = 1'b0;
+      state_nxt[vf]      = state_r[vf];
+      job_nxt[vf]        = job_r[vf];
+      cause_nxt[vf]      = cause_r[vf];
+      cursor_nxt[vf]     = cursor_r[vf];
+      timer_nxt[vf]      = timer_r[vf];
+      timer_zero_nxt[vf] = timer_zero_r[vf];
+      borrow             = 1'b0;
+      finish             = 1'b0;
+      empty_set          = 1'b0;
+      load[vf]           = 1'b0;
 
       // triggers and waits that need no look at the range
       if (state_r[vf] == FN_RESETTING) begin
@@ -503,18 +509,28 @@ module sqs_vqm_fn
           FN_READY: begin
             if (cc_shn == SHN_NORMAL) begin
               state_nxt[vf] = FN_SHN_WAIT;
-              job_nxt[vf]   = JOB_SHN;
+              job_nxt[vf] = JOB_SHN;
               timer_nxt[vf] = i_shn_timeout;
+              timer_zero_nxt[vf] = timeout_zero;
             end
           end
 
+          // A byte of the timer counts down once every lower byte is 0,
+          // which the flags tell, so no borrow runs past one byte.
           FN_SHN_WAIT: begin
-            if (timer_r[vf] == '0) begin
+            if (&timer_zero_r[vf]) begin
               state_nxt[vf] = FN_RESETTING;
               cause_nxt[vf] = RC_SHN;
               job_nxt[vf]   = JOB_SETTLE;
             end else begin
-              timer_nxt[vf] = timer_r[vf] - 1'b1;
+              borrow = 1'b1;
+              for (int part = 0; part < NUM_PART; part++) begin
+                if (borrow) begin
+                  timer_nxt[vf][part*PART_W+:PART_W] = timer_r[vf][part*PART_W+:PART_W] - 1'b1;
+                  timer_zero_nxt[vf][part] = timer_r[vf][part*PART_W+:PART_W] == PART_W'(1);
+                end
+                borrow = borrow && timer_zero_r[vf][part];
+              end
             end
           end
 
@@ -639,6 +655,7 @@ module sqs_vqm_fn
         cursor_r[vf]     <= '0;
         eng_out_r[vf]    <= '0;
         timer_r[vf]      <= '0;
+        timer_zero_r[vf] <= '1;
         fatal_seen_r[vf] <= 1'b0;
         empty_r[vf]      <= 1'b0;
         stale_r[vf]      <= 1'b0;
@@ -660,6 +677,7 @@ module sqs_vqm_fn
         cursor_r[vf]     <= cursor_nxt[vf];
         eng_out_r[vf]    <= eng_out_nxt[vf];
         timer_r[vf]      <= timer_nxt[vf];
+        timer_zero_r[vf] <= timer_zero_nxt[vf];
         fatal_seen_r[vf] <= fatal_seen_nxt[vf];
         empty_r[vf]      <= empty_nxt[vf];
         stale_r[vf]      <= stale_nxt[vf];
@@ -768,13 +786,9 @@ module sqs_vqm_fn
     end
   end
 
-  // a queue clear can end several fatal teardowns at once
   always_comb begin
-    fatal_count = '0;
-    for (int vf = 0; vf < NUM_VF; vf++) begin
-      if (fatal_end[vf]) begin
-        fatal_count += VF_CNT_W'(1);
-      end
+    for (int part = 0; part < NUM_PART; part++) begin
+      timeout_zero[part] = i_shn_timeout[part*PART_W+:PART_W] == '0;
     end
   end
 
@@ -787,8 +801,7 @@ module sqs_vqm_fn
       cmd_ok_r[0]   <= 1'b0;
       fn_state_r[0] <= FN_DISABLED;
       quiet_r[0]    <= 1'b0;
-      fn_fatal_r    <= 1'b0;
-      fatal_count_r <= '0;
+      fatal_end_r   <= '0;
     end else begin
       db_ok_r[0]    <= ctrl_ready || i_ctrl_state == CST_SHN_WAIT;
       grant_ok_r[0] <= ctrl_ready;
@@ -796,8 +809,7 @@ module sqs_vqm_fn
       cmd_ok_r[0]   <= ctrl_ready;
       fn_state_r[0] <= ctrl_ready ? FN_READY : FN_DISABLED;
       quiet_r[0]    <= i_ctrl_state == CST_DISABLED;
-      fn_fatal_r    <= |fatal_end;
-      fatal_count_r <= fatal_count;
+      fatal_end_r   <= fatal_end;
     end
   end
 
@@ -826,8 +838,8 @@ module sqs_vqm_fn
   assign o_fn_cpl_drop = cpl_drop_r;
   assign o_fn_cmd_ok = cmd_ok_r;
   assign o_fn_state = fn_state_r;
-  assign o_fn_fatal = fn_fatal_r;
-  assign o_fn_fatal_count = fatal_count_r;
+  assign o_fn_fatal = |fatal_end_r;
+  assign o_vf_fatal_end = fatal_end_r;
 
   // The teardown waits on the live bits alone, and the pf entries of the
   // table are not needed here.

@@ -76,6 +76,9 @@ module sqs_vqm_sched_pick
   logic        [   NUM_PQ-1:0]                io_req;
   logic        [   NUM_PQ-1:0]                io_masked;
   logic        [   NUM_PQ-1:0]                io_grant;
+  logic        [   NUM_PQ-1:0]                io_req_below;
+  logic        [   NUM_PQ-1:0]                io_masked_below;
+  logic        [   NUM_PQ-1:0]                io_after;
   logic        [   NUM_PQ-1:0]                pq_grant;
   logic        [     PQ_W-1:0]                pq_idx;
   logic        [     PQ_W-1:0]                cq_idx;
@@ -216,7 +219,11 @@ module sqs_vqm_sched_pick
   assign admin_ok = |(i_pq_elig & own & admin_onehot);
   assign io_req = i_pq_elig & own & ~admin_onehot;
   assign io_masked = io_req & rr_mask_r;
-  assign io_grant = (|io_masked) ? io_masked & ~below(io_masked) : io_req & ~below(io_req);
+  assign io_req_below = below(io_req);
+  assign io_masked_below = below(io_masked);
+  assign io_grant = (|io_masked) ? io_masked & ~io_masked_below : io_req & ~io_req_below;
+  // the queues after the lowest request are those after the grant
+  assign io_after = (|io_masked) ? io_masked_below : io_req_below;
   assign pq_grant = admin_ok ? admin_onehot : io_grant;
   assign pq_valid = fn_valid_r && (admin_ok || (|io_req));
 
@@ -233,7 +240,7 @@ module sqs_vqm_sched_pick
   always_comb begin
     rr_mask_nxt = rr_mask_r;
     if (fn_valid_r && !admin_ok && (|io_req)) begin
-      rr_mask_nxt = (rr_mask_r & ~own) | (below(io_grant) & own);
+      rr_mask_nxt = (rr_mask_r & ~own) | (io_after & own);
     end
   end
 
