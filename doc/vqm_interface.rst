@@ -402,6 +402,13 @@ their count above their minimum. The free slots of function ``f`` are
 
 or 0 where that is negative.
 
+A new minimum takes effect at the end of its FN_MIN write. Every grant first
+offered after the cycle in which the write ends (``o_apb_pready`` high) is
+sized on it, while a grant offered up to that cycle may still be sized on the
+minimum before the write. An accepted FN_MIN write ends two cycles later than
+the other writes to the function table, so the shared pool has the new
+minimum by then.
+
 The count of a function rises by the count of each grant and falls by one for
 every completion that ``sqs_vqm`` passes to the CQ post engine or drops, every
 insert that Squaresail-ERU refuses (``i_ins_rsp_ok`` low) for one of its SQs,
@@ -529,6 +536,11 @@ command or queue severity, whose queue is the admin SQ of a VF (its base)
 makes that VF fatal. A fatal VF in READY, SHN_WAIT or ENABLING runs
 its teardown to FAILED. Events on a VF's I/O queues stay with the queue, as
 Squaresail-ERU handles them.
+
+A VF is counted in FN_FATAL, and the FN_FATAL interrupt is set, when its
+teardown ends in FAILED after a fatal event in ENABLING, READY, SHN_WAIT or
+RESETTING, whichever trigger ranked first. This includes a teardown that the
+queue clear ends. Several VFs that end so in one cycle are each counted.
 
 Controller reset of Squaresail-ERU. When the controller state of
 Squaresail-ERU leaves READY, SHN_WAIT and SHN_DONE for RESETTING or FATAL,
@@ -759,7 +771,9 @@ fn_grant_ok                       fn,      function may be granted fetch
                                   sched
 fn_cpl_drop                       fn, cpl  function's completions dropped
 fn_cmd_ok                         fn, cmd  function takes firmware commands
-fn_state, fn_fatal                fn, csr  state view, pulse on a fatal event
+fn_state, fn_fatal,               fn, csr  state view, VFs whose teardown
+vf_fatal_end                               ended in FAILED after a fatal
+                                           event (a bit each and their OR)
 vf_reg_clear                      fn, host pulse, reset the VF's registers
 vf_cc_en, vf_cc_shn, vf_asqs,     host, fn VF register values
 vf_acqs, vf_asq, vf_acq
