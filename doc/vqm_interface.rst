@@ -342,11 +342,36 @@ The count is at most the smallest of 8, the entries from the fetch head to the
 tail or to the end of the SQ (a grant never wraps), the owner's free slots and
 the bound CQ's credits. The fetch head then advances by the count, wrapping to
 0 past the SQ's last entry. Each grant is sized on the state left by every
-grant before it, so back-to-back grants never exceed a limit. Changes that
-raise a limit (fetch returns, releases, refused inserts, CQ head doorbells,
-SQ tail doorbells, a new minimum) reach the sizing up to three cycles late, so
-a grant may be smaller than the limit of its cycle, never larger. A queue that
-has just been created gets no grant for three cycles.
+grant before it, so back-to-back grants never exceed a limit. A queue that has
+just been created gets no grant for three cycles.
+
+A grant is sized in the cycle before it is first offered on ``o_fetch``.
+Changes that raise a limit reach the sizing late, so a grant may be smaller
+than the limit of its cycle, never larger. A change made by the event of cycle
+``E`` below is seen by exactly the grants first offered in cycle ``E + n`` or
+later, and by none offered earlier.
+
+=============================== =============================== ============ ===
+event                           cycle ``E``                     limit        n
+=============================== =============================== ============ ===
+fetch return with dropped       its ``i_fret`` handshake        free slots,  4
+entries                                                         credits
+refused insert                  ``i_ins_rsp_valid`` high with   free slots,  4
+                                ``i_ins_rsp_ok`` low            credits
+completion passed               first cycle it is offered on    free slots   4
+                                ``o_cqp``
+completion dropped              its ``o_cqe_drop_valid`` cycle  free slots,  4
+                                                                credits
+valid CQ head doorbell          first cycle its head is on      credits      4
+                                ``o_cqh``
+valid SQ tail doorbell          the cycle it is checked (see    entries      3
+                                `Doorbells`_)
+=============================== =============================== ============ ===
+
+Of the free slots, the terms of the cap and the minimum (``cap[f] - count[f]``
+and ``min[f] - count[f]``) follow at the ``n`` shown. The shared term
+(``pool - pool_use``) follows one cycle later, at ``n = 5`` for the first four
+events.
 
 Functions are served by deficit round robin counted in commands. Each function
 has a deficit, and each grant subtracts its count from its function's deficit.
@@ -377,6 +402,13 @@ their count above their minimum. The free slots of function ``f`` are
 
 or 0 where that is negative.
 
+A new minimum takes effect at the end of its FN_MIN write. Every grant first
+offered after the cycle in which the write ends (``o_apb_pready`` high) is
+sized on it, while a grant offered up to that cycle may still be sized on the
+minimum before the write. An accepted FN_MIN write ends two cycles later than
+the other writes to the function table, so the shared pool has the new
+minimum by then.
+
 The count of a function rises by the count of each grant and falls by one for
 every completion that ``sqs_vqm`` passes to the CQ post engine or drops, every
 insert that Squaresail-ERU refuses (``i_ins_rsp_ok`` low) for one of its SQs,
@@ -396,7 +428,10 @@ zero-based size at its creation.
 
 The SQ head reported in a completion (``o_cqp_sq_head``) is the SQ's consumed
 head, which advances by the count of each fetch return, so it never passes an
-entry that has not been read.
+entry that has not been read. The head is read in the cycle before the
+completion is first offered on ``o_cqp`` (cycle ``P``). It includes every
+fetch return whose ``i_fret`` handshake lies in cycle ``P - 3`` or earlier and
+none of a later cycle.
 
 Completions
 -----------
@@ -501,6 +536,11 @@ command or queue severity, whose queue is the admin SQ of a VF (its base)
 makes that VF fatal. A fatal VF in READY, SHN_WAIT or ENABLING runs
 its teardown to FAILED. Events on a VF's I/O queues stay with the queue, as
 Squaresail-ERU handles them.
+
+A VF is counted in FN_FATAL, and the FN_FATAL interrupt is set, when its
+teardown ends in FAILED after a fatal event in ENABLING, READY, SHN_WAIT or
+RESETTING, whichever trigger ranked first. This includes a teardown that the
+queue clear ends. Several VFs that end so in one cycle are each counted.
 
 Controller reset of Squaresail-ERU. When the controller state of
 Squaresail-ERU leaves READY, SHN_WAIT and SHN_DONE for RESETTING or FATAL,
@@ -733,7 +773,9 @@ fn_grant_ok                       fn,      function may be granted fetch
                                   sched
 fn_cpl_drop                       fn, cpl  function's completions dropped
 fn_cmd_ok                         fn, cmd  function takes firmware commands
-fn_state, fn_fatal                fn, csr  state view, pulse on a fatal event
+fn_state, fn_fatal,               fn, csr  state view, VFs whose teardown
+vf_fatal_end                               ended in FAILED after a fatal
+                                           event (a bit each and their OR)
 vf_reg_clear                      fn, host pulse, reset the VF's registers
 vf_cc_en, vf_cc_shn, vf_asqs,     host, fn VF register values
 vf_acqs, vf_asq, vf_acq

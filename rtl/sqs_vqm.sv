@@ -178,6 +178,7 @@ module sqs_vqm
   logic       [   NUM_FN-1:0]                 fn_cmd_ok;
   fn_state_e  [   NUM_FN-1:0]                 fn_state;
   logic                                       fn_fatal;
+  logic       [   NUM_VF-1:0]                 vf_fatal_end;
   logic       [   NUM_VF-1:0]                 vf_reg_clear;
   logic       [TIMEOUT_W-1:0]                 shn_timeout;
 
@@ -446,7 +447,8 @@ module sqs_vqm
       .o_fn_cpl_drop  (fn_cpl_drop),
       .o_fn_cmd_ok    (fn_cmd_ok),
       .o_fn_state     (fn_state),
-      .o_fn_fatal     (fn_fatal)
+      .o_fn_fatal     (fn_fatal),
+      .o_vf_fatal_end (vf_fatal_end)
   );
 
   sqs_vqm_cmd u_cmd (
@@ -576,6 +578,7 @@ module sqs_vqm
       .i_fn_state    (fn_state),
       .i_fn_inflight (fn_inflight),
       .i_fn_fatal    (fn_fatal),
+      .i_vf_fatal_end(vf_fatal_end),
       .i_vf_csts_rdy (o_vf_csts_rdy),
       .i_vf_csts_cfs (o_vf_csts_cfs),
       .i_vf_csts_shst(o_vf_csts_shst),
