@@ -319,11 +319,13 @@ module tb_sqs_vqm_host;
     check(!(err_expected.size() > 0 && cycle - err_expected[0] > LAG), "DB_ERR pulse missing");
     check(!(dberr_expected.size() > 0 && cycle - dberr_expected[0].due > LAG),
           "error record missing");
-    check(!(adv_expected.size() > 0 && cycle - adv_expected[0].due > LAG), "CQ credit return missing"
-          );
+    check(!(adv_expected.size() > 0 && cycle - adv_expected[0].due > LAG),
+          "CQ credit return missing");
     check(!(cqh_expected.size() > 0 && cycle - cqh_expected[0].due > LAG), "CQ head missing");
-    while (drop_expected.size() > 0 && cycle - drop_expected[0] > LAG) void'(drop_expected.pop_front());
-    while (err_expected.size() > 0 && cycle - err_expected[0] > LAG) void'(err_expected.pop_front());
+    while (drop_expected.size() > 0 && cycle - drop_expected[0] > LAG)
+    void'(drop_expected.pop_front());
+    while (err_expected.size() > 0 && cycle - err_expected[0] > LAG)
+    void'(err_expected.pop_front());
     while (dberr_expected.size() > 0 && cycle - dberr_expected[0].due > LAG) begin
       void'(dberr_expected.pop_front());
     end
@@ -356,20 +358,31 @@ module tb_sqs_vqm_host;
         entry = dberr_expected.pop_front();
         check(dberr == entry.record, $sformatf(
               "error record kind %0d fn %0d index %0d value %h, model %0d %0d %0d %h",
-              dberr.kind, dberr.fn, dberr.vqid, dberr.value, entry.record.kind, entry.record.fn,
-              entry.record.vqid, entry.record.value));
+              dberr.kind,
+              dberr.fn,
+              dberr.vqid,
+              dberr.value,
+              entry.record.kind,
+              entry.record.fn,
+              entry.record.vqid,
+              entry.record.value
+              ));
         match_due(entry.due, "error record");
       end
     end
     if (cq_adv_valid && cq_adv_delta != '0) begin
-      check(adv_expected.size() > 0, $sformatf("credit return on cq %0d for no head doorbell",
-                                               cq_adv_pq));
+      check(adv_expected.size() > 0, $sformatf(
+            "credit return on cq %0d for no head doorbell", cq_adv_pq));
       if (adv_expected.size() > 0) begin
         event_t entry;
         entry = adv_expected.pop_front();
         check(int'(cq_adv_pq) == entry.pq && int'(cq_adv_delta) == entry.value, $sformatf(
-              "credit return cq %0d delta %0d, model cq %0d delta %0d", cq_adv_pq, cq_adv_delta,
-              entry.pq, entry.value));
+              "credit return cq %0d delta %0d, model cq %0d delta %0d",
+              cq_adv_pq,
+              cq_adv_delta,
+              entry.pq,
+              entry.value
+              ));
         match_due(entry.due, "credit return");
       end
     end
@@ -384,8 +397,12 @@ module tb_sqs_vqm_host;
           event_t entry;
           entry = cqh_expected.pop_front();
           check(seen.pq == entry.pq && seen.value == entry.value, $sformatf(
-                "CQ head cq %0d head %0d, model cq %0d head %0d", cqh_pq, cqh_head, entry.pq,
-                entry.value));
+                "CQ head cq %0d head %0d, model cq %0d head %0d",
+                cqh_pq,
+                cqh_head,
+                entry.pq,
+                entry.value
+                ));
         end
       end
       cqh_before = seen;
@@ -397,13 +414,18 @@ module tb_sqs_vqm_host;
       check(!held_hreg || (seen.addr == hreg_before.addr && seen.data == hreg_before.data),
             "PF register write changed while waiting");
       if (hreg_ready) begin
-        check(hreg_expected.size() > 0, $sformatf("PF register write %h for no host write",
-                                                  hreg_addr));
+        check(hreg_expected.size() > 0, $sformatf(
+              "PF register write %h for no host write", hreg_addr));
         if (hreg_expected.size() > 0) begin
           hreg_t entry;
           entry = hreg_expected.pop_front();
-          check(seen.addr == entry.addr && seen.data == entry.data, $sformatf("PF register write %h data %h, model %h data %h",
-                                         hreg_addr, hreg_data, entry.addr, entry.data));
+          check(seen.addr == entry.addr && seen.data == entry.data, $sformatf(
+                "PF register write %h data %h, model %h data %h",
+                hreg_addr,
+                hreg_data,
+                entry.addr,
+                entry.data
+                ));
         end
       end
       hreg_before = seen;
@@ -424,7 +446,7 @@ module tb_sqs_vqm_host;
     for (int vf = 0; vf < NUM_VF; vf++) begin
       vf_regs_t seen;
       bit found;
-      seen = '{vf_cc_en[vf], vf_cc_shn[vf], vf_asqs[vf], vf_acqs[vf], vf_asq[vf], vf_acq[vf]};
+      seen  = '{vf_cc_en[vf], vf_cc_shn[vf], vf_asqs[vf], vf_acqs[vf], vf_asq[vf], vf_acq[vf]};
       found = 1'b0;
       for (int lag = 0; lag <= LAG; lag++) begin
         found |= seen == vf_seen[lag][vf];
@@ -450,8 +472,10 @@ module tb_sqs_vqm_host;
   always @(posedge clk) begin
     cycle++;
     if (reset_before || reset_two_before) begin
-      check(!hw_ready && !hreg_valid && !cqh_valid && !dberr_valid && !cq_adv_valid && !db_drop
-            && !db_err, "valid or ready high after an edge with i_rst_n low or the first high");
+      check(
+          !hw_ready && !hreg_valid && !cqh_valid && !dberr_valid && !cq_adv_valid && !db_drop
+            && !db_err,
+          "valid or ready high after an edge with i_rst_n low or the first high");
     end
     reset_two_before = reset_before;
     reset_before = !rst_n;
@@ -523,9 +547,11 @@ module tb_sqs_vqm_host;
       waited++;
     end
     idle(LAG + 2);
-    check(pipe.size() == 0 && cqh_expected.size() == 0 && hreg_expected.size() == 0
+    check(
+        pipe.size() == 0 && cqh_expected.size() == 0 && hreg_expected.size() == 0
           && adv_expected.size() == 0 && dberr_expected.size() == 0 && drop_expected.size() == 0
-          && err_expected.size() == 0, "expected events not seen");
+          && err_expected.size() == 0,
+        "expected events not seen");
     for (int pq = 0; pq < NUM_PQ; pq++) begin
       check(int'(sq_tail[pq]) == model_sq_tail[pq], $sformatf(
             "sq %0d tail %0d after settling, model %0d", pq, sq_tail[pq], model_sq_tail[pq]));
@@ -602,8 +628,10 @@ module tb_sqs_vqm_host;
     rst_n <= 1'b1;
     idle(3);
     for (int vf = 0; vf < NUM_VF; vf++) begin
-      check(!vf_cc_en[vf] && vf_cc_shn[vf] == '0 && vf_asqs[vf] == '0 && vf_acqs[vf] == '0
-            && vf_asq[vf] == '0 && vf_acq[vf] == '0, $sformatf("fn %0d registers not 0", vf + 1));
+      check(
+          !vf_cc_en[vf] && vf_cc_shn[vf] == '0 && vf_asqs[vf] == '0 && vf_acqs[vf] == '0
+            && vf_asq[vf] == '0 && vf_acq[vf] == '0,
+          $sformatf("fn %0d registers not 0", vf + 1));
     end
     for (int pq = 0; pq < NUM_PQ; pq++) begin
       check(sq_tail[pq] == '0, $sformatf("sq %0d tail not 0", pq));
@@ -649,9 +677,10 @@ module tb_sqs_vqm_host;
     settle();
     expected = '{1'b1, 2'b11, 12'hfff, 12'hfff, 64'h9abc_def0_1234_5678, 64'h8765_4321_0fed_cba9};
     check(model_vf[vf] == expected, "model of the kept fields");
-    check(vf_cc_en[vf] && vf_cc_shn[vf] == 2'b11 && vf_asqs[vf] == 12'hfff
+    check(
+        vf_cc_en[vf] && vf_cc_shn[vf] == 2'b11 && vf_asqs[vf] == 12'hfff
           && vf_acqs[vf] == 12'hfff && vf_asq[vf] == expected.asq && vf_acq[vf] == expected.acq,
-          "VF registers not kept");
+        "VF registers not kept");
 
     // fields outside the kept bits, nssr and other offsets change nothing
     host_write(vf + 1, REG_CC, 32'h0000_3ffe);
@@ -695,7 +724,7 @@ module tb_sqs_vqm_host;
     int count;
     base  = int'(fn_base[fn]);
     count = int'(fn_count[fn]);
-    fn_db_ok[0] <= 1'b1;
+    fn_db_ok[0]  <= 1'b1;
     fn_db_ok[fn] <= 1'b1;
     create_cq(base, 15);
     create_sq(base, 31);
@@ -893,20 +922,24 @@ module tb_sqs_vqm_host;
       sq_create_valid <= 1'b0;
       cq_create_valid <= 1'b0;
       pq = $urandom_range(0, NUM_PQ - 1);
-      case ($urandom_range(0, 199))
+      case ($urandom_range(
+          0, 199
+      ))
         0: begin
           sq_live[pq] <= 1'b0;
         end
         1: begin
           cq_live[pq] <= 1'b0;
         end
-        6, 7, 8, 9: if (!sq_live[pq]) begin
+        6, 7, 8, 9:
+        if (!sq_live[pq]) begin
           sq_live[pq] <= 1'b1;
           sq_size[pq] <= QSIZE_W'($urandom_range(0, 9) == 0 ? 16'hffff : $urandom_range(1, 63));
           sq_create_valid <= 1'b1;
           sq_create_pq <= PQ_W'(pq);
         end
-        10, 11, 12, 13: if (!cq_live[pq]) begin
+        10, 11, 12, 13:
+        if (!cq_live[pq]) begin
           cq_live[pq] <= 1'b1;
           cq_size[pq] <= QSIZE_W'($urandom_range(0, 9) == 0 ? 16'hffff : $urandom_range(1, 63));
           cq_tail[pq] <= '0;
@@ -935,7 +968,9 @@ module tb_sqs_vqm_host;
     hw_valid <= 1'b1;
     hw_fn <= FN_W'(fn);
     hw_data <= $urandom();
-    case ($urandom_range(0, 19))
+    case ($urandom_range(
+        0, 19
+    ))
       0: hw_addr <= HADDR_W'(fn == 0 ? $urandom_range(0, 'hff) : vf_offset());
       1: hw_addr <= HADDR_W'($urandom_range(0, 'hfff));
       2: hw_addr <= HADDR_W'(db_addr($urandom_range(0, DB_INDEX_MAX), $urandom_range(0, 1)));
@@ -949,8 +984,8 @@ module tb_sqs_vqm_host;
         hw_addr <= HADDR_W'(db_addr(index, is_cq));
         size = int'(is_cq ? cq_size[pq] : sq_size[pq]);
         if (is_cq) begin
-          value = (model_cq_head[pq] + $urandom_range(0, distance(model_cq_head[pq], int'(cq_tail[pq]),
-                                                              size) + 1)) % (size + 1);
+          value = (model_cq_head[pq] + $urandom_range(
+                   0, distance(model_cq_head[pq], int'(cq_tail[pq]), size) + 1)) % (size + 1);
         end else begin
           value = $urandom_range(0, size);
         end
@@ -971,7 +1006,7 @@ module tb_sqs_vqm_host;
     end
     for (int chunk = 0; chunk < RANDOM_CYCLES / CHUNK_CYCLES; chunk++) begin
       bit stall;
-      stall = chunk % 3 == 2;
+      stall   = chunk % 3 == 2;
       bounded = !stall;
       for (int n = 0; n < CHUNK_CYCLES; n++) begin
         @(posedge clk);
