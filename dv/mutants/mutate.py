@@ -209,19 +209,27 @@ def run_one(row, args):
 
 
 # The proof script reads the true design from rtl/ and the mutant from its copy,
-# both relative to the top of the tree, so it runs from here.
+# both relative to the top of the tree, so it runs from here. A row may name
+# several scripts, one for each size, and every one of them must pass.
 def prove(row, copy):
-    script = row["test"][len(EQUIVALENT):].strip()
-    workdir = os.path.join(copy, "eqy")
+    scripts = row["test"][len(EQUIVALENT):].split()
     environment = dict(os.environ, TMPDIR=tempfile.gettempdir())
-    result = subprocess.run(["eqy", "-f", "-j", "1", "-d", workdir, script],
-                            capture_output=True, text=True, env=environment)
+    output = ""
+    proved = bool(scripts)
+    for script in scripts:
+        name = "eqy" if len(scripts) == 1 else "eqy_" + os.path.splitext(os.path.basename(script))[0]
+        result = subprocess.run(["eqy", "-f", "-j", "1", "-d", os.path.join(copy, name), script],
+                                capture_output=True, text=True, env=environment)
+        output += result.stdout + result.stderr
+        if result.returncode != 0 or not re.search(r"DONE \(PASS", result.stdout + result.stderr):
+            proved = False
+            break
     with open(os.path.join(copy, "mutant.log"), "w", encoding="utf-8") as handle:
-        handle.write(result.stdout + result.stderr)
-    if result.returncode == 0 and re.search(r"DONE \(PASS", result.stdout + result.stderr):
-        print(f"EQUIVALENT {row['id']} ({script})", flush=True)
+        handle.write(output)
+    if proved:
+        print(f"EQUIVALENT {row['id']} ({' '.join(scripts)})", flush=True)
         return row["id"], True
-    print(f"NOT PROVED {row['id']} ({script}), see {copy}/mutant.log", flush=True)
+    print(f"NOT PROVED {row['id']} ({' '.join(scripts)}), see {copy}/mutant.log", flush=True)
     return row["id"], False
 
 
