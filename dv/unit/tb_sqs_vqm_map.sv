@@ -382,7 +382,7 @@ module tb_sqs_vqm_map;
     end
     check(contain_mask == {NUM_VF'('1), (NUM_PQ - NUM_VF)'(0)}, "containment of every VF PQ");
 
-    // a vf emptied, the pf grown, and both back again
+    // a vf emptied, the pf refused over the next vf, and the first back
     if (NUM_VF > 1) begin
       expect_write(NUM_VF, CFG_RANGE, range(1, 0), 1'b0, "last VF emptied");
       idle(SETTLE + 1);
