@@ -88,7 +88,8 @@ module tb_sqs_vqm_csr;
   logic [NUM_FN-1:0][WEIGHT_W-1:0] fn_weight = '0;
   fn_state_e [NUM_FN-1:0] fn_state;
   logic [NUM_FN-1:0][SLOT_W-1:0] fn_inflight = '0;
-  logic fn_fatal = 1'b0;
+  logic [NUM_VF-1:0] vf_fatal_end = '0;
+  logic fn_fatal;
   logic [NUM_VF-1:0] vf_csts_rdy = '0;
   logic [NUM_VF-1:0] vf_csts_cfs = '0;
   logic [NUM_VF-1:0][1:0] vf_csts_shst = '0;
@@ -108,6 +109,9 @@ module tb_sqs_vqm_csr;
   logic [NUM_COUNT-1:0] count_drive = '0;
   logic [NUM_COUNT-1:0] count_pulse;
   logic [TIMEOUT_W-1:0] shn_timeout;
+
+  // the fatal pulse goes with every teardown that ends in FAILED
+  assign fn_fatal = |vf_fatal_end;
 
   // the lost record and the fatal pulse are counted as in the block
   always_comb begin
@@ -145,6 +149,7 @@ module tb_sqs_vqm_csr;
       .i_fn_state    (fn_state),
       .i_fn_inflight (fn_inflight),
       .i_fn_fatal    (fn_fatal),
+      .i_vf_fatal_end(vf_fatal_end),
       .i_vf_csts_rdy (vf_csts_rdy),
       .i_vf_csts_cfs (vf_csts_cfs),
       .i_vf_csts_shst(vf_csts_shst),
@@ -555,8 +560,10 @@ module tb_sqs_vqm_csr;
       for (int k = 0; k < NUM_COUNT; k++) begin
         if (count_pulse[k]) begin
           event_seen = 1'b1;
-          if (!cleared[k] && counter[k] != '1) begin
-            counter[k]++;
+          if (!cleared[k]) begin
+            for (int n = 0; n < (k == CNT_FN_FATAL ? $countones(vf_fatal_end) : 1); n++) begin
+              if (counter[k] != '1) counter[k]++;
+            end
           end
         end
       end
@@ -765,17 +772,27 @@ module tb_sqs_vqm_csr;
     end
   endtask
 
+  // one VF, or now and then several ended by one queue clear
+  function automatic logic [NUM_VF-1:0] fatal_ends();
+    logic [NUM_VF-1:0] ends = '0;
+    ends[$urandom_range(0, NUM_VF-1)] = 1'b1;
+    if ($urandom_range(0, 3) == 0) begin
+      for (int vf = 0; vf < NUM_VF; vf++) ends[vf] |= 1'($urandom_range(0, 1));
+    end
+    return ends;
+  endfunction
+
   task automatic pulse_counts(int kind, int times);
     repeat (times) begin
       @(negedge clk);
       if (kind == CNT_FN_FATAL) begin
-        fn_fatal = 1'b1;
+        vf_fatal_end = fatal_ends();
       end else begin
         count_drive[kind] = 1'b1;
       end
       @(negedge clk);
-      fn_fatal = 1'b0;
-      count_drive = '0;
+      vf_fatal_end = '0;
+      count_drive  = '0;
     end
   endtask
 
@@ -1094,9 +1111,9 @@ module tb_sqs_vqm_csr;
   always @(negedge clk) begin
     int fn;
     if (random_on && rst_n) begin
-      count_drive = '0;
-      fn_fatal = 1'b0;
-      dberr_valid = 1'b0;
+      count_drive  = '0;
+      vf_fatal_end = '0;
+      dberr_valid  = 1'b0;
       if (!quiet_req) begin
         for (int kind = 0; kind < NUM_COUNT; kind++) begin
           if (kind != CNT_DB_LOST && kind != CNT_FN_FATAL && $urandom_range(
@@ -1105,7 +1122,7 @@ module tb_sqs_vqm_csr;
             count_drive[kind] = 1'b1;
           end
         end
-        fn_fatal = $urandom_range(0, 999) < fatal_per_mille;
+        if ($urandom_range(0, 999) < fatal_per_mille) vf_fatal_end = fatal_ends();
         if ($urandom_range(
                 0, 99
             ) < dberr_pct && !(pop_in_flight && dberr_fifo.size() >= FIFO_DEPTH - 1)) begin
@@ -1177,7 +1194,7 @@ module tb_sqs_vqm_csr;
     random_on = 1'b0;
     quiet_req = 1'b0;
     count_drive = '0;
-    fn_fatal = 1'b0;
+    vf_fatal_end = '0;
     dberr_valid = 1'b0;
   endtask
 
