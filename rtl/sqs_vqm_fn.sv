@@ -230,9 +230,6 @@ module sqs_vqm_fn
   logic                                         actx_free;
   logic                                         actx_load;
   logic                                         actx_fire;
-  logic                                         actx_out_free;
-  logic                                         actx_sel_valid_r;
-  logic         [      VF_W-1:0]                actx_sel_r;
   logic                                         actx_valid_r;
   logic         [      FN_W-1:0]                actx_fn_r;
   logic         [      PQ_W-1:0]                actx_pq_r;
@@ -752,10 +749,7 @@ module sqs_vqm_fn
   end
 
   // admin contexts, one vf at a time
-  // The pick is registered before the registers of the picked VF are read,
-  // which keeps the arbiter off the select of the wide context mux.
-  assign actx_out_free = !actx_valid_r || i_actx_ready;
-  assign actx_free = !actx_sel_valid_r || actx_out_free;
+  assign actx_free = !actx_valid_r || i_actx_ready;
   assign actx_fire = actx_valid_r && i_actx_ready;
   assign actx_load = actx_free && actx_any;
 
@@ -771,34 +765,24 @@ module sqs_vqm_fn
       .o_any      (actx_any)
   );
 
-  // pick
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      actx_sel_valid_r <= 1'b0;
-      actx_sel_r       <= '0;
-    end else if (actx_free) begin
-      actx_sel_valid_r <= actx_any;
-      actx_sel_r       <= actx_idx;
-    end
-  end
-
-  // offer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       actx_valid_r <= 1'b0;
-    end else if (actx_out_free) begin
-      actx_valid_r <= actx_sel_valid_r;
+    end else if (actx_load) begin
+      actx_valid_r <= 1'b1;
+    end else if (i_actx_ready) begin
+      actx_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (actx_out_free && actx_sel_valid_r) begin
-      actx_fn_r      <= vf_fn(actx_sel_r);
-      actx_pq_r      <= vf_base[actx_sel_r];
-      actx_sq_base_r <= i_vf_asq[actx_sel_r];
-      actx_sq_size_r <= i_vf_asqs[actx_sel_r];
-      actx_cq_base_r <= i_vf_acq[actx_sel_r];
-      actx_cq_size_r <= i_vf_acqs[actx_sel_r];
+    if (actx_load) begin
+      actx_fn_r      <= vf_fn(actx_idx);
+      actx_pq_r      <= vf_base[actx_idx];
+      actx_sq_base_r <= i_vf_asq[actx_idx];
+      actx_sq_size_r <= i_vf_asqs[actx_idx];
+      actx_cq_base_r <= i_vf_acq[actx_idx];
+      actx_cq_size_r <= i_vf_acqs[actx_idx];
     end
   end
 
