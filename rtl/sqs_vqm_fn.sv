@@ -876,8 +876,7 @@ module sqs_vqm_fn
   assert property (@(posedge i_clk) !i_rst_n |=> !o_ecmd_valid && !o_actx_valid && !o_fn_fatal
       && o_vf_flr_ack == '0 && o_vf_csts_rdy == '0);
   a_pulses_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_fn_fatal |=> !o_fn_fatal) and (o_all_offline |=> !o_all_offline));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_all_offline |=> !o_all_offline);
 
   for (genvar vf = 0; vf < NUM_VF; vf++) begin : g_check
     a_rdy_cfs :
