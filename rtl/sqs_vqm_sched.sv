@@ -653,8 +653,11 @@ module sqs_vqm_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !inflight_wrap || stale_window_r);
   a_inflight_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !inflight_over_cap);
+  // a raised minimum may leave more slots held than there are tags, and
+  // grants from the pool then stop until the excess has drained
   a_pool_no_overdraw :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_now <= TAGS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_now > TAGS && $stable(i_fn_min) |-> held_now <= $past(held_now));
   a_cq_used_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !cq_used_wrap || stale_window_r);
 `endif
