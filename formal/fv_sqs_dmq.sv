@@ -97,6 +97,7 @@ module fv_sqs_dmq
       .o_evt_qsc_timeout_valid(timeout_valid),
       .o_evt_qsc_timeout_eng  (timeout_eng),
       .o_evt_done_busy_valid  (),
+      .o_evt_done_busy_pend   (),
       .o_evt_done_busy_de     (),
       .o_evt_done_busy_tag    (),
       .o_evt_done_busy_gen    ()

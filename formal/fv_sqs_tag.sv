@@ -57,6 +57,7 @@ module fv_sqs_tag
     input cause_e [NUM_WALK-1:0]               i_walk_cause,
 
     input logic [NUM_DE-1:0] i_de_hold,
+    input logic [NUM_DE-1:0] i_done_hold,
     input logic              i_silent,
     input logic              i_clear
 );
@@ -171,6 +172,7 @@ module fv_sqs_tag
       .o_walk_done          (walk_done),
       .o_walk_found         (walk_found),
       .i_de_hold            (i_de_hold),
+      .i_done_hold          (i_done_hold),
       .i_silent             (i_silent),
       .i_clear              (i_clear),
       .o_clear_done         (),

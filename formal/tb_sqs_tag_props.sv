@@ -74,6 +74,7 @@ module tb_sqs_tag_props;
   cause_e  [NUM_WALK-1:0]              walk_cause;
   logic    [NUM_WALK-1:0]              walk_done;
   logic    [  NUM_DE-1:0]              de_hold;
+  logic    [  NUM_DE-1:0]              done_hold;
   logic                                silent;
   logic                                clear;
 
@@ -159,6 +160,7 @@ module tb_sqs_tag_props;
       .o_walk_done          (walk_done),
       .o_walk_found         (),
       .i_de_hold            (de_hold),
+      .i_done_hold          (done_hold),
       .i_silent             (silent),
       .i_clear              (clear),
       .o_clear_done         (),
@@ -425,6 +427,7 @@ module tb_sqs_tag_props;
       silent <= 1'b0;
       clear <= 1'b0;
       de_hold <= '0;
+      done_hold <= '0;
       seq <= RUN;
       seq_wait <= 0;
       for (int q = 0; q < NUM_Q; q++) begin
@@ -436,6 +439,7 @@ module tb_sqs_tag_props;
       clear <= 1'b0;
       for (int d = 0; d < NUM_DE; d++) begin
         de_hold[d] <= chance(2);
+        done_hold[d] <= chance(2);
       end
       if (chance(1)) begin
         int q;

@@ -51,6 +51,7 @@ module sqs_dmq
     output logic             o_evt_qsc_timeout_valid,
     output logic [ENG_W-1:0] o_evt_qsc_timeout_eng,
     output logic             o_evt_done_busy_valid,
+    output logic             o_evt_done_busy_pend,
     output logic [ DE_W-1:0] o_evt_done_busy_de,
     output logic [TAG_W-1:0] o_evt_done_busy_tag,
     output logic [GEN_W-1:0] o_evt_done_busy_gen
@@ -543,6 +544,7 @@ module sqs_dmq
   end
 
   assign o_evt_done_busy_valid = busy_evt_r;
+  assign o_evt_done_busy_pend = busy_pend_r != '0;
   assign o_evt_done_busy_de = busy_de_r;
   assign o_evt_done_busy_tag = busy_evt_tag_r;
   assign o_evt_done_busy_gen = busy_evt_gen_r;

@@ -284,11 +284,15 @@ module sqs_eru
   logic        [     DE_W-1:0]               eng_rst_de;
   logic                                      eng_rst_done;
   logic        [   NUM_DE-1:0]               de_hold;
+  logic        [   NUM_DE-1:0]               desc_hold;
+  logic        [   NUM_DE-1:0]               edone_hold;
+  logic                                      bind_hold;
   logic        [  NUM_ENG-1:0]               eng_busy;
   logic        [  NUM_ENG-1:0]               eng_progress;
   logic                                      evt_qsc_timeout_valid;
   logic        [    ENG_W-1:0]               evt_qsc_timeout_eng;
   logic                                      evt_done_busy_valid;
+  logic                                      evt_done_busy_pend;
   logic        [     DE_W-1:0]               evt_done_busy_de;
   logic        [    TAG_W-1:0]               evt_done_busy_tag;
   logic        [    GEN_W-1:0]               evt_done_busy_gen;
@@ -414,7 +418,8 @@ module sqs_eru
       .i_walk_cause         (walk_cause),
       .o_walk_done          (walk_done),
       .o_walk_found         (walk_found),
-      .i_de_hold            (de_hold),
+      .i_de_hold            (desc_hold),
+      .i_done_hold          (edone_hold),
       .i_silent             (silent),
       .i_clear              (tbl_clear),
       .o_clear_done         (clear_done),
@@ -638,6 +643,7 @@ module sqs_eru
       .o_evt_qsc_timeout_valid(evt_qsc_timeout_valid),
       .o_evt_qsc_timeout_eng  (evt_qsc_timeout_eng),
       .o_evt_done_busy_valid  (evt_done_busy_valid),
+      .o_evt_done_busy_pend   (evt_done_busy_pend),
       .o_evt_done_busy_de     (evt_done_busy_de),
       .o_evt_done_busy_tag    (evt_done_busy_tag),
       .o_evt_done_busy_gen    (evt_done_busy_gen)
@@ -674,6 +680,7 @@ module sqs_eru
       .i_evt_bind_gen         (evt_bind_gen),
       .i_evt_bind_de          (evt_bind_de),
       .i_evt_done_busy_valid  (evt_done_busy_valid),
+      .i_evt_done_busy_pend   (evt_done_busy_pend),
       .i_evt_done_busy_de     (evt_done_busy_de),
       .i_evt_done_busy_tag    (evt_done_busy_tag),
       .i_evt_done_busy_gen    (evt_done_busy_gen),
@@ -689,6 +696,8 @@ module sqs_eru
       .o_abt_tag              (abt_tag),
       .o_abt_gen              (abt_gen),
       .o_abt_cause            (abt_cause),
+      .o_edone_hold           (edone_hold),
+      .o_desc_hold            (bind_hold),
       .o_qfault_pend          (qfault_pend),
       .i_qfault_take          (qfault_take),
       .i_qfault_qid           (qfault_qid),
@@ -768,6 +777,9 @@ module sqs_eru
       .i_csts_nssro     (o_csts_nssro),
       .i_ctrl_state     (ctrl_state)
   );
+
+  // descriptor ports held for an engine reset or a pending bind abort
+  assign desc_hold = de_hold | {NUM_DE{bind_hold}};
 
   // controller view for the queue manager
   assign o_ctrl_state = ctrl_state;

@@ -40,6 +40,7 @@ module sqs_evt
     input logic [GEN_W-1:0] i_evt_bind_gen,
     input logic [ DE_W-1:0] i_evt_bind_de,
     input logic             i_evt_done_busy_valid,
+    input logic             i_evt_done_busy_pend,
     input logic [ DE_W-1:0] i_evt_done_busy_de,
     input logic [TAG_W-1:0] i_evt_done_busy_tag,
     input logic [GEN_W-1:0] i_evt_done_busy_gen,
@@ -61,6 +62,10 @@ module sqs_evt
     output logic   [TAG_W-1:0] o_abt_tag,
     output logic   [GEN_W-1:0] o_abt_gen,
     output cause_e             o_abt_cause,
+
+    // ports held while an abort they fed waits
+    output logic [NUM_DE-1:0] o_edone_hold,
+    output logic              o_desc_hold,
 
     // queue faults to teardown
     output logic [NUM_Q-1:0] o_qfault_pend,
@@ -250,6 +255,8 @@ module sqs_evt
   logic [      NUM_ABORT-1:0]               abort_valid;
   logic [      NUM_ABORT-1:0][   TAG_W-1:0] abort_tag;
   logic [      NUM_ABORT-1:0][   GEN_W-1:0] abort_gen;
+  logic [      NUM_ABORT-1:0]               abort_pend;
+  logic                                     busy_hold;
 
   // event counter
   logic [CHANNEL_COUNT_W-1:0]               raised_count;
@@ -621,11 +628,29 @@ module sqs_evt
       .i_tag      (abort_tag),
       .i_gen      (abort_gen),
       .o_lost     (lost_action),
+      .o_pend     (abort_pend),
       .o_abt_valid(o_abt_valid),
       .i_abt_ready(i_abt_ready),
       .o_abt_tag  (o_abt_tag),
       .o_abt_gen  (o_abt_gen)
   );
+
+  // port holds
+  // The done-busy and descriptor checks answer a cycle after their request is
+  // taken, so their holds start a cycle later than an engine's own. The one
+  // request that slips through may still be lost, which the ports then show.
+  assign busy_hold = (i_severity[EV_PROTO_DONE] == SEV_COMMAND
+      && (i_evt_done_busy_pend || i_evt_done_busy_valid))
+      || abort_valid[ABORT_DONE_BUSY] || abort_pend[ABORT_DONE_BUSY];
+
+  always_comb begin
+    for (int de = 0; de < NUM_DE; de++) begin
+      o_edone_hold[de] = abort_valid[de] || abort_pend[de] || busy_hold;
+    end
+  end
+
+  assign o_desc_hold = (i_severity[EV_PROTO_BIND] == SEV_COMMAND && i_evt_bind_valid)
+      || abort_valid[ABORT_BIND] || abort_pend[ABORT_BIND];
 
   // containment and function events: the R and B channels of the CQ post and
   // MSI-X taps, contained by the mask bit taken at their handshake
@@ -733,6 +758,9 @@ module sqs_evt
   a_qfault_take_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_qfault_take |-> int'(i_qfault_qid) < NUM_Q && o_qfault_pend[i_qfault_qid]);
+  a_no_done_while_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_edone_valid & i_edone_ready & (abort_valid[NUM_DE-1:0] | abort_pend[NUM_DE-1:0])) == '0);
   a_lost_is_fatal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_action |-> ##2 o_fatal);
   a_qsc_timeout_is_fatal :

@@ -12,6 +12,7 @@ module sqs_evt_abt
     input  logic [NUM_IN-1:0][TAG_W-1:0] i_tag,
     input  logic [NUM_IN-1:0][GEN_W-1:0] i_gen,
     output logic                         o_lost,
+    output logic [NUM_IN-1:0]            o_pend,
 
     // abort stream
     output logic             o_abt_valid,
@@ -27,6 +28,7 @@ module sqs_evt_abt
   logic [ NUM_IN-1:0][TAG_W-1:0] pend_tag_r;
   logic [ NUM_IN-1:0][GEN_W-1:0] pend_gen_r;
   logic [ NUM_IN-1:0]            pend_write;
+  logic [ NUM_IN-1:0]            leave;
   logic [ NUM_IN-1:0]            lost;
   logic [ NUM_IN-1:0]            grant;
   logic [INDEX_W-1:0]            unused_grant_idx;
@@ -55,17 +57,19 @@ module sqs_evt_abt
 
   // pending registers
   // a request for the tag and generation already held merges with it. Any
-  // other request that finds the register still full is a lost action.
+  // other request that finds the register full is a lost action, also in the
+  // cycle the held abort leaves, so that a loss never depends on output room.
   always_comb begin
     for (int index = 0; index < NUM_IN; index++) begin
       logic held;
       logic same;
-      held = pend_valid_r[index] && !(grant[index] && load);
+      held = pend_valid_r[index];
       same = pend_valid_r[index] && pend_tag_r[index] == i_tag[index]
           && pend_gen_r[index] == i_gen[index];
+      leave[index] = grant[index] && load;
       lost[index] = i_valid[index] && held && !same;
-      pend_write[index] = i_valid[index] && !held && !same;
-      pend_valid_nxt[index] = !i_clear && (held || pend_write[index]);
+      pend_write[index] = i_valid[index] && !held;
+      pend_valid_nxt[index] = !i_clear && ((held && !leave[index]) || pend_write[index]);
     end
   end
 
@@ -104,6 +108,7 @@ module sqs_evt_abt
   end
 
   assign o_lost      = |lost;
+  assign o_pend      = pend_valid_r;
   assign o_abt_valid = out_valid_r;
   assign o_abt_tag   = out_tag_r;
   assign o_abt_gen   = out_gen_r;
@@ -122,6 +127,8 @@ module sqs_evt_abt
   assert property (@(posedge i_clk) !i_rst_n |=> !o_abt_valid);
   a_lost_needs_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lost |-> |i_valid);
+  a_leave_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (leave & ~pend_valid_r) == '0);
 `endif
 
 endmodule

@@ -109,6 +109,7 @@ module sqs_tag
 
     // controller
     input  logic [NUM_DE-1:0] i_de_hold,
+    input  logic [NUM_DE-1:0] i_done_hold,
     input  logic              i_silent,
     input  logic              i_clear,
     output logic              o_clear_done,
@@ -381,6 +382,7 @@ module sqs_tag
       .i_silent        (i_silent),
       .i_desc_valid    (i_desc_valid),
       .i_de_hold       (i_de_hold),
+      .i_done_hold     (i_done_hold),
       .o_desc_ready    (o_desc_ready),
       .i_edone_valid   (i_edone_valid),
       .o_edone_ready   (o_edone_ready),

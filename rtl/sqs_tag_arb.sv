@@ -12,6 +12,7 @@ module sqs_tag_arb
     input  logic [  NUM_DE-1:0] i_de_hold,
     output logic [  NUM_DE-1:0] o_desc_ready,
     input  logic [  NUM_DE-1:0] i_edone_valid,
+    input  logic [  NUM_DE-1:0] i_done_hold,
     output logic [  NUM_DE-1:0] o_edone_ready,
     input  logic                i_cpl_valid,
     output logic                o_cpl_ready,
@@ -135,7 +136,7 @@ module sqs_tag_arb
   always_comb begin
     for (int d = 0; d < NUM_DE; d++) begin
       rest_req[d] = i_alive && i_desc_valid[d] && !i_de_hold[d] && (silent_r || edesc_room_r[d]);
-      rest_req[NUM_DE+d] = i_alive && i_edone_valid[d]
+      rest_req[NUM_DE+d] = i_alive && i_edone_valid[d] && !i_done_hold[d]
           && (silent_r || (done_room_r[d] && i_norm_room && i_abort_room));
     end
     rest_req[REST_CPL] = i_alive && i_cpl_valid && (silent_r || i_norm_room);
@@ -226,9 +227,14 @@ module sqs_tag_arb
   a_walk_turn :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       walk_any && rest_any && pick_rest ##1 walk_any && rest_any && !pick_abort |-> pick_walk);
+  a_held_not_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_edone_ready & i_done_hold) == '0 && (o_desc_ready & i_de_hold) == '0);
   a_room_waived :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      silent_r |-> rest_req == {i_cpl_valid, i_edone_valid, i_desc_valid & ~i_de_hold}
+      silent_r |-> rest_req == {
+        i_cpl_valid, i_edone_valid & ~i_done_hold, i_desc_valid & ~i_de_hold
+      }
       || !i_alive);
 `endif
 

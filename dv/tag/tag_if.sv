@@ -102,6 +102,7 @@ interface tag_if
 
   // controller and quiesce
   logic    [   NUM_DE-1:0]               i_de_hold;
+  logic    [   NUM_DE-1:0]               i_done_hold;
   logic                                  i_silent;
   logic                                  i_clear;
   logic                                  o_clear_done;

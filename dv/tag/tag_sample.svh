@@ -412,6 +412,7 @@ class tag_inputs;
     vif.i_walk_cid <= walk_cid;
     vif.i_walk_cause <= walk_cause;
     vif.i_de_hold <= de_hold;
+    vif.i_done_hold <= '0;
     vif.i_silent <= silent;
     vif.i_clear <= clear;
   endtask

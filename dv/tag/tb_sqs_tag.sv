@@ -90,6 +90,7 @@ module tb_sqs_tag;
       .o_walk_done          (bus.o_walk_done),
       .o_walk_found         (bus.o_walk_found),
       .i_de_hold            (bus.i_de_hold),
+      .i_done_hold          (bus.i_done_hold),
       .i_silent             (bus.i_silent),
       .i_clear              (bus.i_clear),
       .o_clear_done         (bus.o_clear_done),

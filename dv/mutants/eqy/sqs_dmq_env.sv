@@ -51,6 +51,7 @@ module sqs_dmq_env
     output logic             o_evt_qsc_timeout_valid,
     output logic [ENG_W-1:0] o_evt_qsc_timeout_eng,
     output logic             o_evt_done_busy_valid,
+    output logic             o_evt_done_busy_pend,
     output logic [ DE_W-1:0] o_evt_done_busy_de,
     output logic [TAG_W-1:0] o_evt_done_busy_tag,
     output logic [GEN_W-1:0] o_evt_done_busy_gen
@@ -119,6 +120,7 @@ module sqs_dmq_env
       .o_evt_qsc_timeout_valid(o_evt_qsc_timeout_valid),
       .o_evt_qsc_timeout_eng  (o_evt_qsc_timeout_eng),
       .o_evt_done_busy_valid  (o_evt_done_busy_valid),
+      .o_evt_done_busy_pend   (o_evt_done_busy_pend),
       .o_evt_done_busy_de     (o_evt_done_busy_de),
       .o_evt_done_busy_tag    (o_evt_done_busy_tag),
       .o_evt_done_busy_gen    (o_evt_done_busy_gen)
