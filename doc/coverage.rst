@@ -175,12 +175,12 @@ point                   code                  why no test reaches it
 ``sqs_dmq_tap.sv`` 251  an AR and an AW with  no engine model of the testbench
 ``?:`` then             one new ID in the     issues reads and writes on one port
                         same cycle on one tap
-``sqs_rst.sv`` 280      controller-fatal      the event must be raised several
-``?:`` then             event taken in the    cycles before the enabling write is
-                        ENABLING cycle        taken, and one cycle earlier it
-                                              meets that write in DISABLED, where
-                                              the specification leaves the result
-                                              open (see the README's known issues)
+``sqs_rst.sv`` 273      controller-fatal      not reached by a test yet: the
+``if`` then             event taken in the    event must be raised several cycles
+                        ENABLING cycle        before the enabling write is taken,
+                                              and no test times one against that
+                                              write (see the README's known
+                                              issues)
 ``sqs_tdn.sv`` 340      queue fault whose     not reached by a test yet
 ``else if``             pending bit was
                         cleared before its

@@ -268,9 +268,14 @@ module sqs_rst
           end
         end
 
+        // a fatal event before csts.rdy is set wins over the enable
         CST_ENABLING: begin
-          state_nxt = fatal_take ? CST_FATAL : CST_READY;
-          rdy_nxt   = 1'b1;
+          if (fatal_take) begin
+            state_nxt = CST_FATAL;
+          end else begin
+            state_nxt = CST_READY;
+            rdy_nxt   = 1'b1;
+          end
         end
 
         CST_READY: begin
@@ -582,6 +587,9 @@ module sqs_rst
       state_r == CST_DISABLED || state_r == CST_RESETTING || in_shutdown |-> o_gfence);
   a_ready_in_shutdown :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_shutdown |-> o_csts_rdy);
+  a_no_ready_after_fatal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_csts_cfs && !o_csts_rdy |=> !o_csts_rdy);
   a_adm_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_csts_rdy |=> !o_csts_rdy || $stable(
       adm_view
