@@ -197,6 +197,29 @@ the same form.
      - The count is removed. SHN_DONE follows the first cycle in which the condition holds, which cannot fall again once the fence is acknowledged and the table is empty.
      - ``eru_shutdown_normal``, ``eru_shutdown_unwritten``, ``review2_shutdown_cqe``, ``review_shutdown_fetch``, ``eru_reset_matrix_shn_normal``
 
+Changes after release 1.1
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 32 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 26
+     - WR0 reports tag 3 with ``err = 1`` and, two cycles later, tag 9 with ``err = 1``, while the release output is full. The abort of tag 3 still waits for room when that of tag 9 arrives, so tag 9 loses its abort and the controller goes fatal. With the release output free both aborts are taken. The room is not seen at the ports, so the reference model could not say which happens.
+     - medium
+     - The done port of an engine is held not ready from the cycle after a report with ``err = 1`` until its abort has left the pending register, so such an abort is never lost. The done-busy and descriptor checks hold every done or descriptor port from the second cycle after the request that raised their abort. A pending register no longer frees in the cycle its abort leaves, so the one request that can still slip through is lost whatever the room, and the ports alone decide LOST_ACTION.
+     - ``eru_lost_action``, ``review_slverr_last``, ``eru_error_storm``, ``eru_event_proto_classes``
+   * - 27
+     - A parity error becomes controller-fatal in the cycle after the host sets CC.EN. The controller went FATAL and never set CSTS.RDY, while the same event one cycle later set both CSTS.RDY and CSTS.CFS, and the specification said neither.
+     - low
+     - A controller-fatal event that arrives before CSTS.RDY is set wins over the enable: the state becomes FATAL and CSTS.RDY stays 0 until a controller reset. If it arrives before the enable has started, the enable has no effect at all.
+     - none yet
+
 SR-IOV queue manager review
 ---------------------------
 
