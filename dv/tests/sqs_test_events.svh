@@ -349,7 +349,13 @@ class sqs_test_event_matrix extends sqs_test_event_base;
         if (victim != null) begin
           desc_item_t item;
           int other = (victim.de + 1) % NUM_DE;
-          int known = probe.desc_taken[other];
+          int known;
+          // the port with the shortest backlog, so the victim is still live when it is taken
+          for (int step = 2; step < NUM_DE; step++) begin
+            int d = (victim.de + step) % NUM_DE;
+            if (env.cp.desc_queue[d].size() < env.cp.desc_queue[other].size()) other = d;
+          end
+          known = probe.desc_taken[other];
           victim.bursts = new[256] (victim.bursts);
           victim.bursts[255] = 1;
           item.cmd = victim;
