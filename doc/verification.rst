@@ -172,8 +172,9 @@ pairs that promotion rules out are excluded: a tap error never aborts a command
 by itself, events without a tag or SQ cannot be command or queue events, an
 event of a tag has no SQ, and QSC_TIMEOUT and LOST_ACTION are always fatal.
 Tap errors on the fetch engine become queue faults in ``eru_fetch_errors``,
-and ``eru_lost_action`` loses an action by stopping every cancel port while a
-delete fills the cancel buffers and the engines report errors.
+and ``eru_lost_action`` loses an action by offering, on every descriptor port,
+a descriptor for a tag bound to another engine while PROTO_BIND is a command
+event, so that two of them are taken on consecutive cycles.
 
 Reset sources
 ~~~~~~~~~~~~~

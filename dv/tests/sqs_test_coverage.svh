@@ -707,8 +707,9 @@ class sqs_test_stale_insert extends sqs_test_directed;
   endtask
 endclass
 
-// a second error done report on an engine while the abort of its first waits for
-// room in a full cancel buffer, which loses an action and is controller-fatal
+// two descriptors for tags bound to other engines, taken on consecutive cycles while
+// PROTO_BIND aborts its tag: the second abort finds the first pending, is lost, and
+// the lost action is controller-fatal
 class sqs_test_lost_action extends sqs_test_directed;
   function new(string name);
     super.new(name);
@@ -727,9 +728,51 @@ class sqs_test_lost_action extends sqs_test_directed;
     num_cqs = num_queues;
   endfunction
 
+  // live read commands of distinct tags, each with a burst on its tap
+  function void pick_victims(ref sqs_cmd victims[$]);
+    victims.delete();
+    foreach (env.cp.by_key[k]) begin
+      sqs_cmd cmd = env.cp.by_key[k];
+      if (victims.size() < 3 && cmd.kind == KIND_READ && cmd.num_desc > 0
+          && cmd.sent == cmd.num_desc && cmd.done < cmd.sent && !cmd.released
+          && !cmd.cpl_queued && probe.tag_open[cmd.tag] > 0) begin
+        bit fresh = 1'b1;
+        foreach (victims[i]) begin
+          if (victims[i].tag == cmd.tag) fresh = 1'b0;
+        end
+        if (fresh) victims.push_back(cmd);
+      end
+    end
+  endfunction
+
+  // Every descriptor port gets a descriptor for a victim bound to another engine,
+  // and neighbouring ports get different victims. The main lane serves the ports
+  // round robin, so the first two of them it takes are on consecutive cycles.
+  task inject(sqs_cmd victims[$]);
+    int uses[3] = '{0, 0, 0};
+    int last = -1;
+    foreach (victims[i]) begin
+      victims[i].bursts = new[256] (victims[i].bursts);
+    end
+    for (int d = 0; d < NUM_DE; d++) begin
+      int chosen = -1;
+      for (int i = 0; i < victims.size(); i++) begin
+        if (chosen < 0 && i != last && victims[i].de != d) chosen = i;
+      end
+      if (chosen >= 0) begin
+        desc_item_t item;
+        item.cmd = victims[chosen];
+        item.index = 255 - uses[chosen];
+        item.cmd.bursts[item.index] = 1;
+        item.serial = item.cmd.serial * 256 + item.index;
+        env.cp.desc_queue[d].insert(env.cp.desc_valid[d] ? 1 : 0, item);
+        uses[chosen]++;
+      end
+      last = chosen;
+    end
+  endtask
+
   virtual task body();
-    int q = 1;
-    int ticket;
     int since;
     bit found = 1'b0;
     log_entry_t entries[$];
@@ -740,22 +783,22 @@ class sqs_test_lost_action extends sqs_test_directed;
     traffic(1000);
     log_pointer(since);
 
-    // no engine takes a cancel, so the delete walk fills the cancel buffers
-    cfg.cancel_ready_pct = 0;
-    wait_open(q, 8, 20000);
-    issue(OP_DELETE_SQ, q, 0, 0, 0, ticket);
-    env.wait_cycles(200);
-    for (int d = 0; d < NUM_DE; d++) begin
-      env.hosts[d+1].slverr_permille = 1000;
-    end
-    for (int cycles = 0; cycles < 20000 && vif.o_csts_cfs !== 1'b1; cycles++) begin
-      env.wait_cycles(1);
+    // PROTO_BIND at severity command, every other class at its default
+    write_reg(sqs_fw::REG_SEVERITY, 32'h001f_42f5);
+    cfg.desc_gap_pct = 0;
+    for (int attempt = 0; attempt < 10 && vif.o_csts_cfs !== 1'b1; attempt++) begin
+      sqs_cmd victims[$];
+      pick_victims(victims);
+      for (int cycles = 0; cycles < 5000 && victims.size() < 3; cycles++) begin
+        env.wait_cycles(1);
+        pick_victims(victims);
+      end
+      if (victims.size() == 3) inject(victims);
+      for (int cycles = 0; cycles < 400 && vif.o_csts_cfs !== 1'b1; cycles++) begin
+        env.wait_cycles(1);
+      end
     end
     check(vif.o_csts_cfs === 1'b1, "CSTS.CFS not set by a lost action");
-    for (int d = 0; d < NUM_DE; d++) begin
-      env.hosts[d+1].slverr_permille = 0;
-    end
-    cfg.cancel_ready_pct = 100;
     read_new_log(since, entries);
     foreach (entries[i]) begin
       if (entries[i].event_class == EV_LOST_ACTION) begin
@@ -766,6 +809,7 @@ class sqs_test_lost_action extends sqs_test_directed;
     end
     check(found, "no LOST_ACTION entry in the log");
 
+    write_reg(sqs_fw::REG_SEVERITY, 32'h001f_02f5);
     recover();
     traffic(1000);
     env.drain();
