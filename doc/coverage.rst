@@ -188,12 +188,10 @@ release.
 ======================= ===================== ====================================
 point                   code                  why no test reaches it
 ======================= ===================== ====================================
-``sqs_rst.sv`` 272      controller-fatal      the event must be raised several
-``?:`` then             event taken in the    cycles before the enabling write is
-                        ENABLING cycle        taken, and one cycle earlier it
-                                              meets that write in DISABLED, where
-                                              the specification leaves the result
-                                              open (see the README's known issues)
+``sqs_rst.sv`` 273      controller-fatal      not measured yet: ``eru_fatal_enable``
+``if`` then             event taken in the    times the event against the enabling
+                        ENABLING cycle        write at every offset from -3 to +3,
+                                              and was added after the run
 ``sqs_tdn.sv`` 394      queue fault whose     unreachable: the bit clears only
 ``if`` then             pending bit was       when its own fault is taken or at
                         cleared before its    the queue and table clears of a
