@@ -502,7 +502,8 @@ port, alternating with walk steps while both wait, so that a walk wins at
 least every second cycle that no abort takes. An abort from event handling
 wins over every other source, so that aborts raised by done reports can never
 pile up behind them. From the second cycle of silent mode an abort needs no
-room in any output buffer. Operations on one tag take effect in the
+room in any output buffer. A done or descriptor port held for a pending abort
+(see `Severity and actions`_) is not served. Operations on one tag take effect in the
 order the main lane takes them, and each sees the result of the one before,
 also on consecutive cycles. Insert and unlink sustain one each per cycle
 together. A main-lane operation is taken only when every output it may write
@@ -713,6 +714,17 @@ When a CC write sets EN in DISABLED, the block captures AQA, ASQ and ACQ on
 ``i_qctl_ready`` is high. A CC write that sets EN while a reset sequence runs
 takes effect when the sequence ends.
 
+A controller-fatal event wins over an enable that has not yet set CSTS.RDY.
+The enable starts in cycle E, the cycle after the CC write (or the first cycle
+after the reset sequence it waited for). It lowers ``o_gfence`` and loads the
+admin queue in E+1 and sets CSTS.RDY in E+2. If CSTS.CFS rises in
+E+2 or earlier, CSTS.RDY is not set and the state becomes FATAL, which only a
+controller reset leaves. If CSTS.CFS is already high in E+1, the enable has no
+effect at all: ``o_adm_*`` keep their values, queue 0 is not made active, no
+ENABLE is sent and ``o_gfence`` stays high. If it rises in E+2, the admin
+queue has been loaded and ENABLE for QID 0 is sent as usual, and
+``o_gfence`` is low in E+1 alone. CC.EN stays 1 in both cases.
+
 Controller reset
 ~~~~~~~~~~~~~~~~
 
@@ -869,8 +881,8 @@ class name          raised when                             attributed to
 7     PROTO_BIND    descriptor for a tag bound to another   tag, generation
                     engine
 8     QSC_TIMEOUT   quiesce or engine reset timeout         engine
-9     LOST_ACTION   an action found its pending register    none
-                    full
+9     LOST_ACTION   an abort found its source's pending     none
+                    register full
 10    DONE_ERR      done report taken with ``err = 1``      tag, generation
 ===== ============= ======================================= ==================
 
@@ -901,23 +913,63 @@ Actions never wait behind the log. DONE_ERR is raised for every done report
 taken with ``err = 1``, also one that the table drops, because the abort it
 makes is itself checked against the record.
 
-Each source of command events (every data engine's done reports, the
-descriptor check and the done-busy check) holds one pending abort. The table
-takes one pending abort per cycle, round robin among the sources and ahead of
-all other work, when every cancel output and the release and completion
-outputs have room for whatever the abort may write. From the second cycle of
-silent mode it needs no room. An event for the tag and generation already
-pending merges with it. An event for another tag or generation that finds its
-source's abort still pending is dropped, and the pending abort is kept. The
-dropped action raises LOST_ACTION in the cycle the event reaches its pending
-register, which for a done report is the cycle after the report is taken, so
-CSTS.CFS is set at most 9 cycles after that report.
+Command events come from three kinds of source, and each source holds one
+pending abort: the done reports of each data engine (DONE_ERR), the done-busy
+check (PROTO_DONE, one source for all engines) and the descriptor check
+(PROTO_BIND, one source for all descriptor ports). An event reaches its
+pending register in a fixed cycle after the request that raised it was taken
+(cycle T below). The table takes one pending abort per cycle, round robin
+among the sources and ahead of all other work, when every cancel output and
+the release and completion outputs have room for whatever the abort may write.
+From the second cycle of silent mode it needs no room. An abort leaves its
+pending register at the earliest in the cycle after it reached it.
 
-The room in those outputs is not seen at the ports. Of two error reports of
-one engine, the second can therefore lose its action or not while a cancel,
-release or completion output is busy. The abort of the first report has been
-taken once all of those outputs have been idle (valid low) for 2*NUM_DMA+5
-cycles in a row after it, and a second report taken after that loses nothing.
+While a source's abort is on its way or pending, the ports that feed the
+source are held not ready:
+
+============== =================================== ======= ========= ==========
+source         raises an abort (taken in cycle T)  reaches ports     held from
+               when SEVERITY gives the class       pending held
+               command (1)
+============== =================================== ======= ========= ==========
+done reports   a report on port d with             T+1     done d    T+1
+of engine d    ``err = 1`` (DONE_ERR)
+done-busy      a report on any port that finds     T+4     every     T+2
+check          bursts of its tag on its engine's           done port
+               tap (PROTO_DONE)
+descriptor     a descriptor for a tag bound to     T+3     every     T+2
+check          another engine (PROTO_BIND)                 desc port
+============== =================================== ======= ========= ==========
+
+A held port has its ready low from the cycle given in the table up to and
+including the cycle in which the abort leaves its pending register (for an
+abort that merges or is dropped, the cycle it reaches the register), so its
+ready is high again at the earliest in T+3 for a done report, T+6 for the
+done-busy check and T+5 for the descriptor check. The abort leaves that
+early when the cancel, release and completion outputs are idle (valid low) in
+the 2*NUM_DMA+5 cycles before T and from T on, and no other abort reaches a
+pending register in that time. However long the outputs are busy, the hold
+ends at the latest once all of them have been idle for 2*NUM_DMA+5 cycles in
+a row after T. A port that is not held takes one request per cycle as usual.
+
+An event for the tag and generation already pending merges with it. An event
+for another tag or generation that finds its source's abort pending is
+dropped, the pending abort is kept, and the dropped action raises LOST_ACTION
+in the cycle the event reaches its pending register. Because of the holds
+this happens in two cases only, both fixed by the ports:
+
+* A done report taken in the cycle right after a report that raised a
+  PROTO_DONE abort, when it raises a PROTO_DONE abort for another tag or
+  generation (on any engine). LOST_ACTION is raised in the fourth cycle after
+  the second report.
+* A descriptor taken in the cycle right after a descriptor that raised a
+  PROTO_BIND abort, when it raises a PROTO_BIND abort for another tag or
+  generation. LOST_ACTION is raised in the third cycle after the second
+  descriptor.
+
+The abort of a done report with ``err = 1`` is never lost, and neither is the
+first of two consecutive PROTO_DONE or PROTO_BIND aborts. LOST_ACTION is
+controller-fatal and sets CSTS.CFS within 8 cycles of the cycle it is raised.
 
 Watchdogs are off while their timeout register is 0. The queue watchdog
 sweeps the SQs one per cycle. Its count for an SQ runs only while the SQ has
@@ -930,7 +982,10 @@ Log
 
 Every event, whatever its severity, is written to a 64-entry log of 64-bit
 entries, one entry per cycle, from small per-source queues (two entries each). An event that
-finds its queue full is counted in ``LOST_CNT`` and not logged. The log wraps
+finds its queue full is counted in ``LOST_CNT`` and not logged. Its action is
+taken all the same, so a burst of events (the tap errors of a failing engine,
+for example) can cost log entries, but a full log queue never raises
+LOST_ACTION or any other event. The log wraps
 and ``LOG_WPTR`` counts the entries written.
 
 ======== ====================================================================
