@@ -41,7 +41,14 @@ package sqs_ref_pkg;
   parameter int PORT_DONE0 = NUM_DE;
   parameter int PORT_CPL = 2 * NUM_DE;
   parameter int NUM_PORTS = 2 * NUM_DE + 1;
-  parameter int LOST_CFS_CYCLES = 9;
+  parameter int IDLE_BEFORE_ABORT = 2 * NUM_DMA + 5;
+
+  // sources of command events, each with one pending abort
+  typedef enum int {
+    SOURCE_DONE_ERR,
+    SOURCE_DONE_BUSY,
+    SOURCE_DESC_CHECK
+  } abort_source_e;
 
   // one request seen at a main-lane port, or an abort raised inside the block
   class sqs_ref_op;
@@ -652,6 +659,23 @@ package sqs_ref_pkg;
     bit proto;
   } sqs_ref_ins_t;
 
+  // cycles in which a port must show its ready low
+  typedef struct {
+    longint from;
+    longint to;
+  } sqs_ref_hold_t;
+
+  // an abort of an event source on its way to its pending register
+  typedef struct {
+    abort_source_e source;
+    int port;
+    int tag;
+    int gen;
+    longint taken;
+    longint reach;
+    bit definite;
+  } sqs_ref_pend_t;
+
   typedef struct {
     int op;
     int qid;
@@ -681,6 +705,8 @@ package sqs_ref_pkg;
     logic [NUM_DE-1:0] edesc_valid;
     logic [NUM_DE-1:0] done_valid;
     logic [NUM_DE-1:0] desc_taken;
+    logic [NUM_DE-1:0] desc_ready;
+    logic [NUM_DE-1:0] edone_ready;
     logic [NUM_DE-1:0] cancel_valid;
     bit rel_valid;
     bit cqe_valid;
@@ -823,10 +849,23 @@ package sqs_ref_pkg;
     bit fatal_seen;
     bit fatal_maybe;
     longint fatal_maybe_cycle;
-    longint lost_cycle;
-    int err_pend_tag[NUM_DE];
-    int err_pend_gen[NUM_DE];
-    int outputs_idle;
+    bit en_exact;
+    bit en_cancelled;
+    bit en_gfence_low;
+    logic [63:0] en_prev_sq_base;
+    logic [63:0] en_prev_cq_base;
+    qstate_e en_prev_sq0;
+    qstate_e en_prev_cq0;
+    longint outputs_busy_at;
+    sqs_ref_pend_t abort_reach[$];
+    sqs_ref_pend_t last_busy_abort;
+    sqs_ref_pend_t last_bind_abort;
+    sqs_ref_pend_t early_leave[$];
+    sqs_ref_hold_t done_hold[NUM_DE][$];
+    sqs_ref_hold_t desc_hold[NUM_DE][$];
+    longint lost_due[$];
+    int holds_seen;
+    int early_leaves_seen;
     bit silent;
     longint silent_cycle;
     int reset_engines[int];
@@ -851,7 +890,6 @@ package sqs_ref_pkg;
     longint id_opened[NUM_ENG][int];
     int id_fresh[NUM_ENG][int];
     longint id_closed[NUM_ENG][int];
-    longint event_cycles[$];
 
     // queue manager ports
     logic [NUM_Q-1:0] contain_mask;
@@ -974,9 +1012,19 @@ package sqs_ref_pkg;
       fatal_seen = 0;
       fatal_maybe = 0;
       fatal_maybe_cycle = -1000;
-      lost_cycle = -1000;
-      foreach (err_pend_tag[d]) err_pend_tag[d] = -1;
-      outputs_idle = 0;
+      en_exact = 0;
+      en_cancelled = 0;
+      en_gfence_low = 0;
+      outputs_busy_at = -1000;
+      abort_reach.delete();
+      last_busy_abort.taken = -1000;
+      last_bind_abort.taken = -1000;
+      early_leave.delete();
+      foreach (done_hold[d]) begin
+        done_hold[d].delete();
+        desc_hold[d].delete();
+      end
+      lost_due.delete();
       flr_drop_cycle = -1000;
       silent = 0;
       reset_engines.delete();
@@ -1002,7 +1050,6 @@ package sqs_ref_pkg;
         id_fresh[e].delete();
         id_closed[e].delete();
       end
-      event_cycles.delete();
       contain_mask = '0;
       hw_held = 0;
       hw_taken_now = 0;
@@ -1696,16 +1743,8 @@ package sqs_ref_pkg;
       note($sformatf("controller-fatal event possible: %s", why));
     endfunction
 
-    // a lost action sets CSTS.CFS within LOST_CFS_CYCLES of its report or never
-    function bit lost_possible();
-      return now - lost_cycle <= LOST_CFS_CYCLES;
-    endfunction
-
     function void tap_event(int e, int id, int cls);
       int s = sev(cls);
-      event_cycles.push_back(now);
-      while (event_cycles.size() > 0 && event_cycles[0] < now - 64) void'(event_cycles.pop_front());
-      if (event_cycles.size() > 16) maybe_fatal("event storm");
       if (s == SEV_LOG) return;
       if (e inside {ENG_CQP, ENG_MSIX} && cls inside {EV_SLVERR, EV_DECERR} && s inside {SEV_COMMAND, SEV_QUEUE}
           && id >= 1 && id <= NUM_IOQ && contain_mask[id]) begin
@@ -2061,7 +2100,7 @@ package sqs_ref_pkg;
         if (open_cmds[s].covered) high++;
         else if (open_cmds[s].owes_abort_cqe()) high++;
       end
-      if (silent || seq_on || shn_silent || fatal_maybe || lost_possible()) high += 1 << 30;
+      if (silent || seq_on || shn_silent || fatal_maybe) high += 1 << 30;
       if (longint'(seen) < abort_known || longint'(seen) > high)
         error($sformatf("ABORT_CNT reads %0d, expected %0d to %0d", seen, abort_known, high));
     endfunction
@@ -2256,7 +2295,10 @@ package sqs_ref_pkg;
         end
       end
       attach(op);
-      if (other) proto_event(op, EV_PROTO_BIND, every);
+      if (other) begin
+        if (sev(EV_PROTO_BIND) == SEV_COMMAND) source_event(SOURCE_DESC_CHECK, d, tag, gen, every);
+        proto_event(op, EV_PROTO_BIND, every);
+      end
     endfunction
 
     // protocol events attributed to a tag: command severity aborts it, anything higher is fatal
@@ -2275,48 +2317,123 @@ package sqs_ref_pkg;
 
     function void edone(int d, int tag, int gen, bit flushed, bit err);
       sqs_ref_op op = request(REQUEST_DONE, PORT_DONE0 + d, d, tag, gen, 0, 0);
+      int e = d + 1;
+      bit busy_definite = 0;
+      bit busy_maybe = 0;
       op.flushed = flushed;
       op.err = err;
       attach(op);
 
       // A burst that starts or ends on the tap in the edge of the done report may or may not
       // count as on the tap, so only a burst taken on an earlier edge and still open is certain.
-      if (!op.lenient && op.owner != null) begin
-        int e = d + 1;
-        if (open_before(e, tag) > 0) proto_event(op, EV_PROTO_DONE, 1);
-        else if (id_open[e].exists(tag)) proto_event(op, EV_PROTO_DONE, 0);
-        else if (id_closed[e].exists(tag) && id_closed[e][tag] == now)
-          proto_event(op, EV_PROTO_DONE, 0);
-      end
+      if (open_before(e, tag) > 0) busy_definite = 1;
+      else if (id_open[e].exists(tag)) busy_maybe = 1;
+      else if (id_closed[e].exists(tag) && id_closed[e][tag] == now) busy_maybe = 1;
+      if ((busy_definite || busy_maybe) && sev(EV_PROTO_DONE) == SEV_COMMAND)
+        source_event(SOURCE_DONE_BUSY, d, tag, gen, busy_definite);
+      if ((busy_definite || busy_maybe) && !op.lenient && op.owner != null)
+        proto_event(op, EV_PROTO_DONE, busy_definite);
 
-      // An engine's error abort waits while an output it may write has no room, and a second
-      // error report of that engine for another tag or generation then loses an action. The
-      // model does not see the buffers, so until the first abort has certainly been taken a
-      // second report may or may not be fatal. Reports that the table drops make an abort too.
-      if (err && sev(EV_DONE_ERR) == SEV_COMMAND) begin
-        if (err_pend_tag[d] >= 0 && (err_pend_tag[d] != tag || err_pend_gen[d] != gen)) begin
-          lost_cycle = now;
-          fatal_maybe_cycle = now;
-          note($sformatf("LOST_ACTION possible on engine %0d", d));
-        end
-        err_pend_tag[d] = tag;
-        err_pend_gen[d] = gen;
-        outputs_idle = 0;
-        note($sformatf("error abort of engine %0d for tag %0d gen %0d may wait", d, tag, gen));
-      end
+      // reports that the table drops make an abort too
+      if (err && sev(EV_DONE_ERR) == SEV_COMMAND) source_event(SOURCE_DONE_ERR, d, tag, gen, 1);
       if (err && !op.lenient && op.owner != null) begin
         if (sev(EV_DONE_ERR) == SEV_COMMAND) add_event_abort(op);
         else if (sev(EV_DONE_ERR) != SEV_LOG) maybe_fatal("DONE_ERR");
       end
     endfunction
 
-    // A release with cause DATA_ERR is the abort's own, and outputs idle for longer than
-    // every event source takes to win the main lane once leave no abort waiting for room.
-    // Any other release or cancel of the tag can come from work taken while the abort waits.
-    function void settle_error_aborts(sqs_ref_levels_t lv);
-      if (lv.cancel_valid == 0 && !lv.rel_valid && !lv.cqe_valid) outputs_idle++;
-      else outputs_idle = 0;
-      if (outputs_idle > NUM_DE + 4) foreach (err_pend_tag[d]) err_pend_tag[d] = -1;
+    // An event of a command source reaches the source's pending register a fixed number of
+    // cycles after its request, and the ports that feed the source hold their ready low from a
+    // fixed cycle until the abort leaves the register, at the earliest in the cycle after.
+    // An event that merges or is dropped holds them up to the cycle it reaches the register.
+    function void source_event(abort_source_e source, int port, int tag, int gen, bit definite);
+      sqs_ref_pend_t a;
+      sqs_ref_pend_t prev;
+      bit kept = 1;
+      int from = (source == SOURCE_DONE_ERR) ? 1 : 2;
+      a.source = source;
+      a.port = port;
+      a.tag = tag;
+      a.gen = gen;
+      a.taken = now;
+      a.reach = now + ((source == SOURCE_DONE_ERR) ? 1 : ((source == SOURCE_DONE_BUSY) ? 4 : 3));
+      a.definite = definite;
+      abort_reach.push_back(a);
+      if (source == SOURCE_DONE_ERR) begin
+        add_hold(done_hold[port], now + from, a.reach + 1);
+        early_leave.push_back(a);
+        return;
+      end
+
+      // only an event taken in the cycle right after another of its source can find the
+      // register full, since the holds start one cycle later
+      prev = (source == SOURCE_DONE_BUSY) ? last_busy_abort : last_bind_abort;
+      if (prev.taken == now - 1 || prev.taken == now) begin
+        kept = 0;
+        if (prev.tag != tag || prev.gen != gen) begin
+          if (prev.definite && definite && prev.taken == now - 1) begin
+            lost_due.push_back(a.reach);
+            note($sformatf("LOST_ACTION due in cycle %0d: %s abort for tag %0d gen %0d dropped",
+                           a.reach, source.name(), tag, gen));
+          end else maybe_fatal($sformatf("%s abort for tag %0d may find its register full",
+                                         source.name(), tag));
+        end
+      end
+      if (kept) begin
+        if (source == SOURCE_DONE_BUSY) last_busy_abort = a;
+        else last_bind_abort = a;
+      end
+      if (!definite) return;
+      for (int d = 0; d < NUM_DE; d++) begin
+        if (source == SOURCE_DONE_BUSY) add_hold(done_hold[d], now + from, kept ? a.reach + 1 : a.reach);
+        else add_hold(desc_hold[d], now + from, kept ? a.reach + 1 : a.reach);
+      end
+    endfunction
+
+    function void add_hold(ref sqs_ref_hold_t holds[$], input longint from, input longint to);
+      sqs_ref_hold_t h;
+      h.from = from;
+      h.to = to;
+      holds.push_back(h);
+    endfunction
+
+    function void check_holds(ref sqs_ref_hold_t holds[$], input bit ready, input string port);
+      for (int i = holds.size() - 1; i >= 0; i--) begin
+        if (now == holds[i].from) holds_seen++;
+        if (now >= holds[i].from && now <= holds[i].to && ready)
+          error($sformatf("%s ready high in cycle %0d of a hold from %0d to %0d for a pending abort",
+                          port, now - holds[i].from, holds[i].from, holds[i].to));
+        if (holds[i].to <= now) holds.delete(i);
+      end
+    endfunction
+
+    // The abort of an error report leaves its register in the cycle after it arrives when the
+    // cancel, release and completion outputs were idle long enough before the report and stay
+    // idle, with no other abort arriving, so the port is ready again two cycles after the hold
+    // began. A port whose done output is busy, or whose engine is quiesced, is not judged.
+    function void check_early_leave(sqs_ref_levels_t lv);
+      for (int i = early_leave.size() - 1; i >= 0; i--) begin
+        sqs_ref_pend_t a = early_leave[i];
+        bit alone = 1;
+        if (now < a.taken + 3) continue;
+        early_leave.delete(i);
+        if (now > a.taken + 3) continue;
+        if (outputs_busy_at >= a.taken - IDLE_BEFORE_ABORT) continue;
+        foreach (abort_reach[j])
+        if ((abort_reach[j].taken != a.taken || abort_reach[j].source != a.source ||
+             abort_reach[j].port != a.port) && abort_reach[j].reach >= a.taken - IDLE_BEFORE_ABORT &&
+            abort_reach[j].reach <= a.taken + 2)
+          alone = 0;
+        if (!alone || silent || seq_on || shn_silent || fatal_maybe || fatal_definite || fatal_seen) continue;
+        if (lv.qsc_req[a.port+1] || lv.erst_req[a.port+1] || lv.done_valid[a.port] || last.done_valid[a.port])
+          continue;
+        early_leaves_seen++;
+        if (!lv.edone_ready[a.port])
+          error($sformatf("done port %0d not ready 3 cycles after the error report of cycle %0d, whose abort had every output idle",
+                          a.port, a.taken));
+      end
+      while (abort_reach.size() > 0 && abort_reach[0].reach < now - 4 * IDLE_BEFORE_ABORT)
+        void'(abort_reach.pop_front());
     endfunction
 
     function void add_event_abort(sqs_ref_op cause_op);
@@ -2469,8 +2586,6 @@ package sqs_ref_pkg;
 
     function void rel(int tag, int gen, int cause);
       sqs_ref_cmd cands[$];
-      foreach (err_pend_tag[d])
-      if (err_pend_tag[d] == tag && err_pend_gen[d] == gen && cause == CAUSE_DATA_ERR) err_pend_tag[d] = -1;
       same_tag(tag, gen, cands);
       foreach (cands[i]) begin
         sqs_ref_cmd c = cands[i];
@@ -2520,7 +2635,7 @@ package sqs_ref_pkg;
               qctl_exp.push_back('{QCTL_ENABLE, 0, (sq_epoch[0] + 15) % 16, 1});
               seq_en_after = 1;
             end else if (seq_on) seq_en_after = 1;
-            else start_enable();
+            else start_enable(1);
           end else if (data[0] && !seq_on) begin
             if (data[15:14] == 2'b01 && ready && shn == 0) start_shn(1);
             else if (data[15:14] == 2'b10 && ready && (shn == 0 || (shn == 1 && !shn_done)))
@@ -2538,10 +2653,20 @@ package sqs_ref_pkg;
       endcase
     endfunction
 
-    function void start_enable();
+    // A fatal event that sets CSTS.CFS by the second cycle after the one following the CC
+    // write wins over the enable, which then leaves the controller as it was if CSTS.CFS is
+    // high already one cycle earlier.
+    function void start_enable(bit exact);
       en_pending = 1;
+      en_exact = exact;
+      en_cancelled = 0;
+      en_gfence_low = 0;
       en_cycle = now;
       en_slack = 0;
+      en_prev_sq_base = last.adm_sq_base;
+      en_prev_cq_base = last.adm_cq_base;
+      en_prev_sq0 = sq_state[0];
+      en_prev_cq0 = cq_state[0];
       adm_sq_base = {asq_hi, asq_lo};
       adm_sq_size = aqa[11:0];
       adm_cq_base = {acq_hi, acq_lo};
@@ -2595,6 +2720,7 @@ package sqs_ref_pkg;
       qsc_timeout_max = qsc_timeout;
       seq_stall_seen = 0;
       en_pending = 0;
+      en_cancelled = 0;
       foreach (seq_erst[e]) begin
         seq_erst[e] = 0;
         seq_done[e] = 0;
@@ -2680,7 +2806,7 @@ package sqs_ref_pkg;
       note("controller reset done");
       if (seq_en_after && !seq_flr && !seq_nssr) begin
         seq_en_after = 0;
-        if (cc[0]) start_enable();
+        if (cc[0]) start_enable(0);
       end
       seq_en_after = 0;
       seq_nssr = 0;
@@ -2713,6 +2839,18 @@ package sqs_ref_pkg;
         error("o_hcmd_ready high with 8 hardware commands held");
       hw_taken_now = 0;
 
+      // command event sources
+      while (lost_due.size() > 0 && lost_due[0] <= now) begin
+        void'(lost_due.pop_front());
+        raise_fatal("LOST_ACTION");
+      end
+      for (int d = 0; d < NUM_DE; d++) begin
+        check_holds(done_hold[d], lv.edone_ready[d], $sformatf("done port %0d", d));
+        check_holds(desc_hold[d], lv.desc_ready[d], $sformatf("descriptor port %0d", d));
+      end
+      check_early_leave(lv);
+      if (lv.cancel_valid != 0 || lv.rel_valid || lv.cqe_valid) outputs_busy_at = now;
+
       if (lv.gack != p.gack) gf_change = now;
       if (lv.gfence != p.gfence) gf_change = now;
       if (lv.gack && !p.gack) gack_cycle = now;
@@ -2720,12 +2858,45 @@ package sqs_ref_pkg;
 
       // global fence
       if (lv.gfence && !p.gfence &&
-          !(seq_on || shn != 0 || fatal_maybe || lost_possible() || fatal_definite || qsc_overdue(lv)))
+          !(seq_on || shn != 0 || fatal_maybe || fatal_definite || qsc_overdue(lv)))
         error("o_gfence rose with no shutdown, reset or fatal event");
       if (!lv.gfence && p.gfence && !(en_pending || ready || flr_racing()))
         error("o_gfence fell although the controller was not enabled");
 
       // enable
+      if (en_pending && en_exact && now == en_cycle + 2) begin
+        en_gfence_low = !lv.gfence;
+        if (lv.cfs) begin
+          en_pending = 0;
+          en_cancelled = 1;
+          sq_state[0] = en_prev_sq0;
+          cq_state[0] = en_prev_cq0;
+          for (int i = qctl_exp.size() - 1; i >= 0; i--)
+          if (!qctl_exp[i].optional && qctl_exp[i].op == QCTL_ENABLE && qctl_exp[i].qid == 0) begin
+            qctl_exp.delete(i);
+            break;
+          end
+          if (lv.gfence !== 1'b1) error("o_gfence low after an enable that CSTS.CFS had cancelled");
+          if (lv.adm_sq_base !== en_prev_sq_base || lv.adm_cq_base !== en_prev_cq_base)
+            error("admin queue outputs loaded by an enable that CSTS.CFS had cancelled");
+          note("enable cancelled by CSTS.CFS before it took effect");
+        end else if (en_slack == 0 && lv.gfence)
+          error($sformatf("o_gfence not lowered in the second cycle after the CC write of cycle %0d", en_cycle));
+      end
+      if (en_pending && en_exact && now == en_cycle + 3) begin
+        if (lv.cfs) begin
+          en_pending = 0;
+          en_cancelled = 1;
+          if (lv.rdy) error("CSTS.RDY set in the cycle CSTS.CFS rose during the enable");
+          if (!en_gfence_low) error("o_gfence not low in the cycle before CSTS.CFS rose during the enable");
+          if (lv.gfence !== 1'b1) error("o_gfence low in the cycle CSTS.CFS rose during the enable");
+          if (lv.adm_sq_base !== adm_sq_base || lv.adm_sq_size !== adm_sq_size ||
+              lv.adm_cq_base !== adm_cq_base || lv.adm_cq_size !== adm_cq_size)
+            error("admin queue outputs not loaded by an enable that CSTS.CFS cancelled late");
+          note("enable cancelled by CSTS.CFS after loading the admin queue");
+        end else if (en_slack == 0 && !lv.rdy)
+          error($sformatf("CSTS.RDY not set in the third cycle after the CC write of cycle %0d", en_cycle));
+      end
       if (en_pending) begin
         if (!lv.qctl_ready) en_slack++;
         if (lv.rdy && !p.rdy) begin
@@ -2739,7 +2910,8 @@ package sqs_ref_pkg;
           adm_known = lv.rdy;
         end
       end else if (lv.rdy && !p.rdy && !flr_racing()) begin
-        error("CSTS.RDY rose without CC.EN being set");
+        if (en_cancelled) error("CSTS.RDY rose after a controller-fatal event cancelled the enable");
+        else error("CSTS.RDY rose without CC.EN being set");
         ready = 1;
       end
       if (lv.rdy && adm_known) begin
@@ -2755,10 +2927,8 @@ package sqs_ref_pkg;
 
       // fatal
       if (lv.cfs && !p.cfs) begin
-        if (!(fatal_definite || fatal_maybe || lost_possible() || seq_on || qsc_overdue(lv)))
+        if (!(fatal_definite || fatal_maybe || seq_on || qsc_overdue(lv)))
           error("CSTS.CFS set with no controller-fatal cause");
-        if (lost_possible())
-          note($sformatf("CSTS.CFS %0d cycles after a report that may lose an action", now - lost_cycle));
         fatal_seen = 1;
         if (!seq_on) abandon_engine_resets(1);
         if (!seq_on) start_silent("CSTS.CFS");
@@ -2802,7 +2972,7 @@ package sqs_ref_pkg;
       for (int e = 0; e < NUM_ENG; e++) begin
         if (lv.qsc_req[e] && !p.qsc_req[e]) begin
           qsc_rise[e] = now;
-          if (!(seq_on || shn_silent || fatal_maybe || lost_possible() || fatal_definite ||
+          if (!(seq_on || shn_silent || fatal_maybe || fatal_definite ||
                 fatal_seen || engine_reset_asked(e)))
             error($sformatf("quiesce request to engine %0d with no reason", e));
         end
@@ -2814,7 +2984,7 @@ package sqs_ref_pkg;
       if (seq_on) track_stages(lv);
       for (int d = 0; d < NUM_DE; d++)
       if (lv.desc_taken[d] && lv.qsc_req[d+1] && p.qsc_req[d+1] && !seq_on && !shn_silent &&
-          !fatal_seen && !fatal_maybe && !lost_possible())
+          !fatal_seen && !fatal_maybe)
         error($sformatf("descriptor taken on port %0d while its engine is held for a reset", d));
       if (seq_on && stage_ok(4) && lv.qsc_req == 0 && lv.erst_req == 0 && !seq_end_pending) begin
         seq_end_pending = 1;
@@ -3115,7 +3285,6 @@ package sqs_ref_pkg;
     // requests that must have been applied by now
 
     function void tick(sqs_ref_levels_t lv);
-      settle_error_aborts(lv);
       if (slots_busy() >= 4)
         foreach (fw_q[i])
         if (!fw_q[i].hw && fw_q[i].op inside {OP_DELETE_SQ, OP_ABORT}) fw_q[i].waited = 1;
