@@ -17,6 +17,7 @@ package sqs_directed_tests_pkg;
   `include "sqs_test_review2.svh"
   `include "sqs_test_settle.svh"
   `include "sqs_test_vqm.svh"
+  `include "sqs_test_actions.svh"
 
   function automatic sqs_test create_directed_test(string name);
     sqs_test test = create_teardown_test(name);
@@ -46,6 +47,9 @@ package sqs_directed_tests_pkg;
     end
     if (test == null) begin
       test = create_vqm_test(name);
+    end
+    if (test == null) begin
+      test = create_actions_test(name);
     end
     return test;
   endfunction

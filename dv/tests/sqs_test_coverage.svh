@@ -707,71 +707,6 @@ class sqs_test_stale_insert extends sqs_test_directed;
   endtask
 endclass
 
-// a second error done report on an engine while the abort of its first waits for
-// room in a full cancel buffer, which loses an action and is controller-fatal
-class sqs_test_lost_action extends sqs_test_directed;
-  function new(string name);
-    super.new(name);
-  endfunction
-
-  virtual function void configure();
-    cfg.fetch_pct = 60;
-    cfg.sq_depth = 48;
-    cfg.read_weight = 1;
-    cfg.write_weight = 0;
-    cfg.none_weight = 0;
-    cfg.desc_max = 3;
-    cfg.burst_max = 4;
-    cfg.rd_latency = 300;
-    num_queues = (NUM_IOQ < 2) ? NUM_IOQ : 2;
-    num_cqs = num_queues;
-  endfunction
-
-  virtual task body();
-    int q = 1;
-    int ticket;
-    int since;
-    bit found = 1'b0;
-    log_entry_t entries[$];
-
-    start();
-    bring_up();
-    create_queues();
-    traffic(1000);
-    log_pointer(since);
-
-    // no engine takes a cancel, so the delete walk fills the cancel buffers
-    cfg.cancel_ready_pct = 0;
-    wait_open(q, 8, 20000);
-    issue(OP_DELETE_SQ, q, 0, 0, 0, ticket);
-    env.wait_cycles(200);
-    for (int d = 0; d < NUM_DE; d++) begin
-      env.hosts[d+1].slverr_permille = 1000;
-    end
-    for (int cycles = 0; cycles < 20000 && vif.o_csts_cfs !== 1'b1; cycles++) begin
-      env.wait_cycles(1);
-    end
-    check(vif.o_csts_cfs === 1'b1, "CSTS.CFS not set by a lost action");
-    for (int d = 0; d < NUM_DE; d++) begin
-      env.hosts[d+1].slverr_permille = 0;
-    end
-    cfg.cancel_ready_pct = 100;
-    read_new_log(since, entries);
-    foreach (entries[i]) begin
-      if (entries[i].event_class == EV_LOST_ACTION) begin
-        found = 1'b1;
-        check(entries[i].level == SEV_FATAL, $sformatf("LOST_ACTION logged as %s",
-                                                         describe_log(entries[i])));
-      end
-    end
-    check(found, "no LOST_ACTION entry in the log");
-
-    recover();
-    traffic(1000);
-    env.drain();
-  endtask
-endclass
-
 // firmware commands that wait for room in the queue-control output, which the
 // fetch engine stops taking
 class sqs_test_qctl_wait extends sqs_test_directed;
@@ -902,10 +837,6 @@ function automatic sqs_test create_coverage_test(string name);
       sqs_test_reset_matrix test = new(name, sources[i]);
       return test;
     end
-  end
-  if (name == "lost_action") begin
-    sqs_test_lost_action test = new(name);
-    return test;
   end
   if (name == "fetch_errors") begin
     sqs_test_fetch_errors test = new(name);
