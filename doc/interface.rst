@@ -1351,8 +1351,14 @@ sqs_tag to sqs_tdn           ``sq_cpl_busy[q]``, high in the stage 2 of every
                              ``q_live``, so the two together show a command
                              without a gap.
 sqs_tag to sqs_rst           ``cpl_busy``, any bit of ``sq_cpl_busy``
-sqs_evt to sqs_tag           abort stream (tag, generation, cause)
+sqs_evt to sqs_tag           abort stream (tag, generation, cause);
+                             ``edone_hold`` per data engine, and
+                             ``bind_hold``, which joins ``de_hold`` for
+                             every descriptor port
 sqs_dmq to sqs_tag           ``de_hold`` per data engine
+sqs_dmq to sqs_evt           done-busy events (engine, tag, generation) and
+                             ``done_busy_pend``, high while a done-busy hit
+                             waits for its turn
 sqs_rst to sqs_tag           ``silent`` level, ``tbl_clear`` pulse answered
                              by ``clear_done`` within 8 cycles,
                              ``gfence_acked`` level
