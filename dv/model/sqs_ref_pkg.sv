@@ -705,8 +705,11 @@ package sqs_ref_pkg;
     logic [NUM_DE-1:0] edesc_valid;
     logic [NUM_DE-1:0] done_valid;
     logic [NUM_DE-1:0] desc_taken;
+    logic [NUM_DE-1:0] desc_valid;
     logic [NUM_DE-1:0] desc_ready;
+    logic [NUM_DE-1:0] edone_valid;
     logic [NUM_DE-1:0] edone_ready;
+    bit cpl_valid;
     logic [NUM_DE-1:0] cancel_valid;
     bit rel_valid;
     bit cqe_valid;
@@ -2409,8 +2412,9 @@ package sqs_ref_pkg;
 
     // The abort of an error report leaves its register in the cycle after it arrives when the
     // cancel, release and completion outputs were idle long enough before the report and stay
-    // idle, with no other abort arriving, so the port is ready again two cycles after the hold
-    // began. A port whose done output is busy, or whose engine is quiesced, is not judged.
+    // idle, with no other abort arriving, so a report offered two cycles after the hold began
+    // is taken. Ready follows the main lane's choice, so only a report that meets no other
+    // request, walk or busy done output is judged.
     function void check_early_leave(sqs_ref_levels_t lv);
       for (int i = early_leave.size() - 1; i >= 0; i--) begin
         sqs_ref_pend_t a = early_leave[i];
@@ -2426,6 +2430,9 @@ package sqs_ref_pkg;
           alone = 0;
         if (!alone || silent || seq_on || shn_silent || fatal_maybe || fatal_definite || fatal_seen) continue;
         if (lv.qsc_req[a.port+1] || lv.erst_req[a.port+1] || lv.done_valid[a.port] || last.done_valid[a.port])
+          continue;
+        if (!lv.edone_valid[a.port] || (lv.edone_valid & ~(1 << a.port)) != 0 || lv.desc_valid != 0 ||
+            lv.cpl_valid || dooms.size() != 0)
           continue;
         early_leaves_seen++;
         if (!lv.edone_ready[a.port])

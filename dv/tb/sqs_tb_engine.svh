@@ -148,6 +148,7 @@ class sqs_data_engine extends sqs_engine_base;
   int descs_taken;
   int cancels_taken;
   int flushed_reports;
+  bit hold_reports;
 
   function new(virtual sqs_eru_if vif, sqs_tb_cfg cfg, sqs_axi_master port, int de, sqs_cp cp,
                longint unsigned seed);
@@ -314,7 +315,7 @@ class sqs_data_engine extends sqs_engine_base;
   endfunction
 
   function void drive();
-    if (!edone_valid && reports.size() > 0 && !erst_req && !rng.percent(cfg.edone_gap_pct)) begin
+    if (!edone_valid && reports.size() > 0 && !erst_req && !hold_reports && !rng.percent(cfg.edone_gap_pct)) begin
       edone_valid = 1;
       vif.i_edone_tag[de] <= TAG_W'(reports[0].tag);
       vif.i_edone_gen[de] <= GEN_W'(reports[0].gen);

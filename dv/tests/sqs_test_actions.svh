@@ -4,12 +4,15 @@ typedef struct {
   bit [NUM_DE-1:0] edone_valid;
   bit [NUM_DE-1:0] edone_taken;
   bit [NUM_DE-1:0] edone_err;
+  bit [NUM_DE-1:0] desc_valid;
   bit [NUM_DE-1:0] desc_ready;
   bit [NUM_DE-1:0] desc_taken;
+  bit cpl_valid;
   int desc_tag[NUM_DE];
   int desc_gen[NUM_DE];
   int edone_tag[NUM_DE];
   int edone_gen[NUM_DE];
+  bit [NUM_DE-1:0] done_valid;
   bit outputs_busy;
   bit cfs;
   bit rdy;
@@ -52,7 +55,9 @@ class sqs_test_abort_base extends sqs_test_event_base;
       s.edone_valid = vif.i_edone_valid;
       s.edone_taken = vif.i_edone_valid & vif.o_edone_ready;
       s.edone_err = vif.i_edone_err;
+      s.desc_valid = vif.i_desc_valid;
       s.desc_ready = vif.o_desc_ready;
+      s.cpl_valid = vif.i_cpl_valid;
       s.desc_taken = vif.i_desc_valid & vif.o_desc_ready;
       for (int d = 0; d < NUM_DE; d++) begin
         s.desc_tag[d] = vif.i_desc_tag[d];
@@ -60,6 +65,7 @@ class sqs_test_abort_base extends sqs_test_event_base;
         s.edone_tag[d] = vif.i_edone_tag[d];
         s.edone_gen[d] = vif.i_edone_gen[d];
       end
+      s.done_valid = vif.o_done_valid;
       s.outputs_busy = (|vif.o_cancel_valid) || vif.o_rel_valid || vif.o_cqe_valid;
       s.cfs = vif.o_csts_cfs;
       s.rdy = vif.o_csts_rdy;
@@ -137,6 +143,48 @@ class sqs_test_abort_base extends sqs_test_event_base;
     env.cp.desc_queue[port].insert((env.cp.desc_valid[port] ? 1 : 0) + ahead, item);
   endfunction
 
+  // no request on a main-lane port other than the one named, from `from` to `to`
+  function bit alone(bit done, int port, longint from, longint to);
+    for (longint c = from; c <= to; c++) begin
+      bit [NUM_DE-1:0] others_done = history[c].edone_valid;
+      bit [NUM_DE-1:0] others_desc = history[c].desc_valid;
+      if (done) others_done[port] = 1'b0;
+      else others_desc[port] = 1'b0;
+      if (others_done != '0 || others_desc != '0 || history[c].cpl_valid) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // valid and ready of a port, one pair a cycle, with the done output of its engine (d) and
+  // the cancel, release and completion outputs (o) when busy, for a failure message
+  function string trace(bit done, int port, longint from, longint to);
+    string text = "";
+    for (longint c = from; c <= to; c++) begin
+      bit valid = done ? history[c].edone_valid[port] : history[c].desc_valid[port];
+      bit ready = done ? history[c].edone_ready[port] : history[c].desc_ready[port];
+      text = {text, $sformatf(" T+%0d:%0b%0b%s%s", c - from, valid, ready,
+                              (done && history[c].done_valid[port]) ? "d" : "",
+                              history[c].outputs_busy ? "o" : "")};
+    end
+    return text;
+  endfunction
+
+  // the first cycle from `from` on in which a port took a request
+  function longint taken_at(bit done, int port, longint from);
+    for (longint c = from; c <= cycle(); c++) begin
+      if (done ? history[c].edone_taken[port] : history[c].desc_taken[port]) return c;
+    end
+    return -1;
+  endfunction
+
+  task wait_quiet_system(int limit);
+    env.fetch.generate_on = 1'b0;
+    for (int cycles = 0; cycles < limit && (env.ledger.count() > 0 || !env.engines_idle()); cycles++) begin
+      env.wait_cycles(1);
+    end
+    env.wait_cycles(50);
+  endtask
+
   // the cycles in which the port took a descriptor of that tag and generation, after `from`
   function void desc_cycles(int port, int tag, int gen, longint from, output longint found[$]);
     found.delete();
@@ -163,9 +211,9 @@ class sqs_test_abort_base extends sqs_test_event_base;
   endfunction
 endclass
 
-// Error reports of one engine while its abort waits: once in a quiet system, where the port
-// is ready again in the third cycle, then with every cancel output held full by a delete walk,
-// where the next report waits until the outputs move and no action is lost.
+// Error reports of the engines while every cancel output is held full by a delete walk: the
+// next report of an engine waits until the outputs move, no action is lost and every error
+// report of SQ 2, whose completions are held, releases its tag with cause DATA_ERR.
 class sqs_test_err_held_outputs extends sqs_test_abort_base;
   function new(string name);
     super.new(name);
@@ -181,27 +229,11 @@ class sqs_test_err_held_outputs extends sqs_test_abort_base;
     cfg.desc_max = 3;
     cfg.burst_max = 4;
     cfg.rd_latency = 300;
+    cfg.early_cpl_pct = 0;
     cfg.msix_permille = 0;
     num_queues = (NUM_IOQ < 2) ? NUM_IOQ : 2;
     num_cqs = num_queues;
   endfunction
-
-  // single error bursts at a low command rate until one report met idle outputs
-  task quiet_reports();
-    sqs_sb_pkg::sqs_scoreboard sb = sqs_sb_pkg::sqs_scoreboard::current;
-    int seen = sb.model.early_leaves_seen;
-    int attempts = 0;
-    cfg.fetch_pct = 5;
-    for (; attempts < 40 && sb.model.early_leaves_seen == seen; attempts++) begin
-      event_cause_t cause;
-      tap_error(ENG_RD0, 2'b10, cause);
-      env.wait_cycles(400);
-    end
-    $display("measure: %0d single error bursts until a report found every output idle", attempts);
-    check(sb.model.early_leaves_seen > seen,
-          "no error report found the cancel, release and completion outputs idle");
-    cfg.fetch_pct = 60;
-  endtask
 
   virtual task body();
     int q = 1;
@@ -224,17 +256,29 @@ class sqs_test_err_held_outputs extends sqs_test_abort_base;
       record();
     join_none
     traffic(1000);
-    quiet_reports();
     log_pointer(since);
 
-    // SQ 2 keeps its completions, so an abort always finds its record live
-    env.cp.hold_cpl_sq[held_q] = 1'b1;
+    // A pending abort that has no room stops the main lane, so the error reports of SQ 2
+    // come from commands whose bursts are already under way. No engine takes a cancel, so
+    // the delete walk fills the cancel buffers.
     cfg.cancel_ready_pct = 0;
-    wait_open(q, 8, 20000);
+    for (int cycles = 0; cycles < 40000 && (probe.open_tags(q) + probe.open_tags(held_q) < 10 || probe.open_tags(held_q) < 3); cycles++) begin
+      env.wait_cycles(1);
+      if (cycles % 8 == 0) begin
+        if (live_of(q) < cfg.sq_depth) void'(fetch_one(q));
+        if (live_of(held_q) < cfg.sq_depth) void'(fetch_one(held_q));
+      end
+    end
+    check(probe.open_tags(q) + probe.open_tags(held_q) >= 10 && probe.open_tags(held_q) >= 3, $sformatf(
+          "SQ %0d and SQ %0d have %0d and %0d tags with bursts open, 10 and 3 of SQ %0d wanted", q, held_q,
+          probe.open_tags(q), probe.open_tags(held_q), held_q));
     issue(OP_DELETE_SQ, q, 0, 0, 0, ticket);
-    env.wait_cycles(200);
+    env.wait_cycles(100);
     started = cycle();
     first = probe.edones.size();
+
+    // SQ 2 keeps its completions from here, so an abort always finds its record live
+    env.cp.hold_cpl_sq[held_q] = 1'b1;
     for (int d = 0; d < NUM_DE; d++) begin
       env.hosts[d+1].slverr_permille = 1000;
     end
@@ -269,9 +313,10 @@ class sqs_test_err_held_outputs extends sqs_test_abort_base;
       if (!done.err) continue;
       err_reports++;
       if (done.sqid == held_q) begin
+        probe_cqe_t cqe = probe.find_cqe(done.sqid, done.cid, done.cycle);
         check(released_with(done.tag, done.gen, CAUSE_DATA_ERR, done.cycle), $sformatf(
-              "error report of cycle %0d on engine %0d: tag %0d of SQ %0d not released with cause DATA_ERR",
-              done.cycle, done.de, done.tag, held_q));
+              "error report of cycle %0d on engine %0d: tag %0d of SQ %0d not released with cause DATA_ERR (completion request %0b, completion at %0d status 0x%0h)",
+              done.cycle, done.de, done.tag, held_q, done.requested, cqe.cycle, cqe.status));
         released++;
       end
     end
@@ -292,9 +337,11 @@ class sqs_test_err_held_outputs extends sqs_test_abort_base;
 endclass
 
 // Descriptors for a tag bound to another engine at command severity: the descriptor ports are
-// held from T+2 to T+4 and ready again in T+5 when the outputs are idle, and a second such
-// descriptor in the next cycle merges when it names the same tag and generation.
+// held from T+2 to T+4 and the tag is aborted, and a second such descriptor in the next cycle
+// merges when it names the same tag and generation.
 class sqs_test_desc_check extends sqs_test_abort_base;
+  bit judge_end;
+
   function new(string name);
     super.new(name);
   endfunction
@@ -318,28 +365,65 @@ class sqs_test_desc_check extends sqs_test_abort_base;
     check(1'b0, $sformatf("fewer than %0d read commands with a burst open on RD0", wanted));
   endtask
 
-  task single(output bit exact);
+  // a descriptor for a free tag, which the table drops
+  function sqs_cmd unused_tag(sqs_cmd like, int index);
+    sqs_cmd cmd = new();
+    cmd.serial = 32'h00ff_0000 + index;
+    cmd.sqid = like.sqid;
+    cmd.epoch = like.epoch;
+    cmd.tag = NUM_TAGS - 1 - index;
+    while (cmd.tag > 0 && probe.tag_live[cmd.tag]) cmd.tag--;
+    cmd.gen = probe.tag_gen[cmd.tag];
+    cmd.kind = KIND_READ;
+    cmd.de = -1;
+    cmd.num_desc = 1000;
+    cmd.bursts = new[1];
+    cmd.bursts[0] = 1;
+    return cmd;
+  endfunction
+
+  // The PROTO_BIND descriptor is followed by two the table drops. The first is taken in T+1,
+  // before the hold, and the second in T+5 when every output stayed idle.
+  task single(int attempt, output bit exact);
     sqs_cmd victims[$];
     longint taken[$];
     longint mark = cycle();
+    longint next;
+    longint last;
     int port = 1 % NUM_DE;
     exact = 1'b0;
     pick(1, victims);
     if (victims.size() == 0) return;
+
+    // no new commands while the outputs settle, as long as the victim's burst lasts
+    if (judge_end) begin
+      env.fetch.generate_on = 1'b0;
+      for (int cycles = 0; cycles < 100 && !idle(cycle() - IDLE_BEFORE - 2, cycle()); cycles++) begin
+        env.wait_cycles(1);
+      end
+      env.fetch.generate_on = 1'b1;
+      if (probe.tag_open[victims[0].tag] == 0) return;
+    end
     inject_desc(victims[0], port, 0);
+    inject_desc(unused_tag(victims[0], 2 * attempt), port, 1);
+    inject_desc(unused_tag(victims[0], 2 * attempt + 1), port, 2);
     for (int cycles = 0; cycles < 2000 && taken.size() == 0; cycles++) begin
       env.wait_cycles(1);
       desc_cycles(port, victims[0].tag, victims[0].gen, mark, taken);
     end
     check(taken.size() == 1, "the descriptor for a tag bound to another engine was not taken");
     if (taken.size() == 0) return;
-    wait_samples(taken[0] + 6);
+    wait_samples(taken[0] + 30);
     expect_low(1'b0, taken[0] + 2, taken[0] + 4, "PROTO_BIND");
-    if (idle(taken[0] - IDLE_BEFORE, taken[0] + 4)) begin
+    next = taken_at(1'b0, port, taken[0] + 1);
+    last = (next < 0) ? -1 : taken_at(1'b0, port, next + 1);
+    $display("PROTO_BIND on port %0d: taken in cycle %0d, the two after it in T+%0d and T+%0d", port,
+             taken[0], next - taken[0], last - taken[0]);
+    if (idle(taken[0] - IDLE_BEFORE, taken[0] + 4) && alone(1'b0, port, taken[0] + 1, taken[0] + 5)) begin
       exact = 1'b1;
-      check(history[taken[0]+5].desc_ready == '1, $sformatf(
-            "PROTO_BIND: descriptor ports 0x%0h ready in T+5 with every output idle",
-            history[taken[0]+5].desc_ready));
+      if (judge_end) check(next == taken[0] + 1 && last == taken[0] + 5, $sformatf(
+            "PROTO_BIND with every output idle: the next descriptors taken in T+%0d and T+%0d, T+1 and T+5 expected (valid, ready:%s)",
+            next - taken[0], last - taken[0], trace(1'b0, port, taken[0], taken[0] + 7)));
     end
     env.wait_cycles(300);
     check(released_with(victims[0].tag, victims[0].gen, CAUSE_DATA_ERR, taken[0]), $sformatf(
@@ -389,13 +473,100 @@ class sqs_test_desc_check extends sqs_test_abort_base;
     set_severity(EV_PROTO_BIND, SEV_COMMAND);
     traffic(1000);
     log_pointer(since);
-    for (int attempt = 0; attempt < 20 && !exact; attempt++) begin
-      single(exact);
+    for (int attempt = 0; attempt < 3; attempt++) begin
+      single(attempt, exact);
     end
-    check(exact, "no PROTO_BIND descriptor found the outputs idle");
     merged();
     count_lost_actions(since, lost);
     check(lost == 0, $sformatf("%0d LOST_ACTION entries in the log", lost));
+    write_reg(sqs_fw::REG_SEVERITY, severity_default);
+    env.drain();
+  endtask
+endclass
+
+// The end of a hold when every output is idle: an error report's port is ready again in T+3,
+// so a report queued behind it on a held engine is taken then, and the descriptor ports after
+// a PROTO_BIND descriptor are ready again in T+5.
+class sqs_test_hold_end extends sqs_test_desc_check;
+  function new(string name);
+    super.new(name);
+    judge_end = 1'b1;
+  endfunction
+
+  // Reports queue up on held engines, then one engine lets its reports go in a quiet system.
+  task quiet_reports();
+    bit exact = 1'b0;
+    for (int attempt = 0; attempt < 10 && !exact; attempt++) begin
+      int d = -1;
+      longint mark;
+      longint first;
+      longint second;
+      wait_quiet_system(50000);
+      foreach (env.engines[i]) begin
+        env.engines[i].hold_reports = 1'b1;
+        env.hosts[i+1].slverr_permille = 1000;
+      end
+      for (int i = 0; i < 10; i++) begin
+        void'(fetch_one(1 + i % num_queues));
+        env.wait_cycles(10);
+      end
+      for (int cycles = 0; cycles < 20000 && d < 0; cycles++) begin
+        bit running = 1'b0;
+        env.wait_cycles(1);
+        foreach (env.engines[i]) begin
+          if (env.engines[i].running_descs.size() > 0) running = 1'b1;
+        end
+        foreach (env.engines[i]) begin
+          if (!running && d < 0 && env.engines[i].reports.size() >= 2 && env.engines[i].reports[0].err) d = i;
+        end
+      end
+      foreach (env.engines[i]) begin
+        env.hosts[i+1].slverr_permille = 0;
+      end
+      if (d >= 0) begin
+        for (int cycles = 0; cycles < 2000 && !idle(cycle() - 30, cycle()); cycles++) begin
+          env.wait_cycles(1);
+        end
+        mark = cycle();
+        env.engines[d].hold_reports = 1'b0;
+        env.wait_cycles(30);
+        first = taken_at(1'b1, d, mark);
+        second = (first < 0) ? -1 : taken_at(1'b1, d, first + 1);
+        $display("quiet reports on engine %0d: taken in cycles %0d and %0d", d, first, second);
+        if (first >= 0 && second >= 0 && history[first].edone_err[d] && idle(first - IDLE_BEFORE, first + 2)
+            && alone(1'b1, d, first + 1, first + 3)) begin
+          exact = 1'b1;
+          check(second == first + 3, $sformatf(
+                "the report after an error report with every output idle was taken in T+%0d, T+3 expected (valid, ready:%s)",
+                second - first, trace(1'b1, d, first, first + 5)));
+        end
+      end
+      foreach (env.engines[i]) begin
+        env.engines[i].hold_reports = 1'b0;
+      end
+      env.wait_cycles(500);
+    end
+    check(exact, "no error report met every output idle with another report behind it");
+    env.fetch.generate_on = 1'b1;
+  endtask
+
+  virtual task body();
+    bit exact = 1'b0;
+
+    start();
+    bring_up();
+    create_queues();
+    fork
+      record();
+    join_none
+    traffic(1000);
+    quiet_reports();
+    set_severity(EV_PROTO_BIND, SEV_COMMAND);
+    traffic(1000);
+    for (int attempt = 0; attempt < 20 && !exact; attempt++) begin
+      single(attempt, exact);
+    end
+    check(exact, "no PROTO_BIND descriptor found the outputs idle");
     write_reg(sqs_fw::REG_SEVERITY, severity_default);
     env.drain();
   endtask
@@ -482,8 +653,9 @@ class sqs_test_lost_bind extends sqs_test_abort_base;
   endtask
 endclass
 
-// A burst of tap errors that overflows the small log queues: entries are lost and counted,
-// every abort of the burst is still taken, and nothing is fatal.
+// A burst of tap errors on the fetch, data and CQ post engines, logged only, while parity
+// flags keep the log busy: entries are lost and counted, every error report still ends its
+// command with the DATA_ERR status, and nothing is fatal.
 class sqs_test_tap_burst extends sqs_test_abort_base;
   function new(string name);
     super.new(name);
@@ -492,9 +664,10 @@ class sqs_test_tap_burst extends sqs_test_abort_base;
   virtual function void configure();
     super.configure();
     cfg.fetch_pct = 60;
-    cfg.read_weight = 4;
+    cfg.fetch_axi = 1'b1;
+    cfg.read_weight = 2;
     cfg.write_weight = 1;
-    cfg.none_weight = 0;
+    cfg.none_weight = 3;
     cfg.burst_max = 1;
     cfg.rd_latency = 20;
     cfg.eng_bursts = 32;
@@ -533,7 +706,7 @@ class sqs_test_tap_burst extends sqs_test_abort_base;
     write_reg(sqs_fw::REG_SEVERITY, table_value);
     started = now();
     first = probe.edones.size();
-    for (int e = ENG_FETCH; e < ENG_CQP; e++) begin
+    for (int e = ENG_FETCH; e <= ENG_CQP; e++) begin
       env.hosts[e].slverr_permille = 1000;
       env.hosts[e].error_every_beat = 1'b1;
     end
@@ -544,7 +717,7 @@ class sqs_test_tap_burst extends sqs_test_abort_base;
     @(posedge vif.i_clk);
     vif.i_par_err <= '0;
     env.wait_cycles(300);
-    for (int e = ENG_FETCH; e < ENG_CQP; e++) begin
+    for (int e = ENG_FETCH; e <= ENG_CQP; e++) begin
       env.hosts[e].slverr_permille = 0;
       env.hosts[e].error_every_beat = 1'b0;
     end
@@ -705,6 +878,10 @@ function automatic sqs_test create_actions_test(string name);
     end
     "err_desc_check": begin
       sqs_test_desc_check test = new(name);
+      return test;
+    end
+    "err_hold_end": begin
+      sqs_test_hold_end test = new(name);
       return test;
     end
     "lost_action": begin

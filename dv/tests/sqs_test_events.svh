@@ -340,33 +340,54 @@ class sqs_test_event_matrix extends sqs_test_event_base;
         cause.owner = OWNER_TAG;
       end
       EV_PROTO_BIND: begin
-        sqs_cmd victim = pick_running();
-        for (int cycles = 0; cycles < 5000 && victim == null; cycles++) begin
-          env.wait_cycles(1);
-          victim = pick_running();
-        end
-        check(victim != null, "no command with a descriptor in flight");
-        if (victim != null) begin
-          desc_item_t item;
-          int other = (victim.de + 1) % NUM_DE;
-          int known = probe.desc_taken[other];
-          victim.bursts = new[256] (victim.bursts);
-          victim.bursts[255] = 1;
-          item.cmd = victim;
-          item.index = 255;
-          item.serial = victim.serial * 256 + 255;
-          env.cp.desc_queue[other].push_back(item);
-          for (int cycles = 0; cycles < 2000 && probe.desc_taken[other] == known; cycles++) begin
-            env.wait_cycles(1);
+        // The descriptor goes to a port with nothing queued whose engine has room, and the
+        // attempt counts only if the victim still had bursts on its tap when it was taken.
+        for (int attempt = 0; attempt < 8 && cause.trigger < 0; attempt++) begin
+          sqs_cmd victim = pick_running();
+          int other = -1;
+          for (int cycles = 0; cycles < 5000 && other < 0; cycles++) begin
+            if (victim != null) begin
+              for (int i = 1; i < NUM_DE && other < 0; i++) begin
+                int port = (victim.de + i) % NUM_DE;
+                if (env.cp.desc_queue[port].size() == 0 && !env.cp.desc_valid[port]
+                    && env.engines[port].waiting.size() + 1 < cfg.eng_depth) begin
+                  other = port;
+                end
+              end
+            end
+            if (other < 0) begin
+              env.wait_cycles(1);
+              victim = pick_running();
+            end
           end
-          cause.trigger = now();
-          cause.tag = victim.tag;
-          cause.gen = victim.gen;
-          cause.sqid = victim.sqid;
-          cause.cid = victim.cid;
-          cause.source = other + 1;
-          cause.other_source = victim.de + 1;
+          if (other >= 0) begin
+            desc_item_t item;
+            int known = probe.desc_taken[other];
+            bit live = 1'b0;
+            victim.bursts = new[256] (victim.bursts);
+            victim.bursts[255] = 1;
+            item.cmd = victim;
+            item.index = 255;
+            item.serial = victim.serial * 256 + 255;
+            env.cp.desc_queue[other].push_back(item);
+            for (int cycles = 0; cycles < 2000 && probe.desc_taken[other] == known; cycles++) begin
+              env.wait_cycles(1);
+              live = probe.tag_open[victim.tag] > 0;
+            end
+            if (live && probe.desc_taken[other] != known) begin
+              cause.trigger = now();
+              cause.tag = victim.tag;
+              cause.gen = victim.gen;
+              cause.sqid = victim.sqid;
+              cause.cid = victim.cid;
+              cause.source = other + 1;
+              cause.other_source = victim.de + 1;
+            end else begin
+              env.wait_cycles(400);
+            end
+          end
         end
+        check(cause.trigger >= 0, "no descriptor for a tag bound to another engine was taken while the tag ran");
         cause.owner = OWNER_TAG;
       end
       EV_QSC_TIMEOUT: begin
