@@ -214,6 +214,43 @@ hit by ``eru_quiesce_stages``. ``cg_sizes`` counts the sizes of each build of
 the top-level testbench, so its bins are hit only when ``make coverage`` runs
 the tests at 64 and 4,096 tags, 1 and 128 queues and 1 and 8 engines.
 
+Abort sources
+~~~~~~~~~~~~~
+
+The reference model expects the ready of every done and descriptor port low
+in the cycles that the pending-abort rules of the specification fix, from the
+first cycle of a hold to the earliest cycle in which its abort can leave. It
+predicts LOST_ACTION only for two protocol aborts of one source taken in
+consecutive cycles, and a controller-fatal event without a cause is an error,
+also after a burst of tap events. An error report that finds every output idle
+and meets no other request must let the next report of its port through three
+cycles after it.
+
+=========================== ====================================================
+test                        stimulus
+=========================== ====================================================
+``eru_err_held_outputs``    error reports on every data engine while a delete
+                            fills the cancel buffers, with the completions of
+                            SQ 2 held, so that every error report of SQ 2 must
+                            release its tag with cause DATA_ERR
+``eru_err_desc_check``      PROTO_BIND at command severity: the hold of every
+                            descriptor port, the abort of the tag, and two
+                            descriptors of one tag in consecutive cycles, which
+                            merge
+``eru_err_done_busy``       PROTO_DONE at command severity: the hold of every
+                            done port, and two reports of different tags in
+                            consecutive cycles, which raise LOST_ACTION
+``eru_err_hold_end``        the end of a hold with every output idle, after an
+                            error report and after a PROTO_BIND descriptor
+``eru_event_tap_burst``     tap errors on the fetch, data and CQ post engines
+                            and parity flags on every source, all logged only,
+                            with more than 16 tap events in 64 cycles and lost
+                            log entries
+``eru_fatal_enable``        a parity flag from three cycles before to three
+                            cycles after the CC write that sets EN, each
+                            outcome judged by the cycle in which CSTS.CFS rises
+=========================== ====================================================
+
 Queue manager ports
 ~~~~~~~~~~~~~~~~~~~
 

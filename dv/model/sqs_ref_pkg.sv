@@ -864,11 +864,13 @@ package sqs_ref_pkg;
     sqs_ref_pend_t last_busy_abort;
     sqs_ref_pend_t last_bind_abort;
     sqs_ref_pend_t early_leave[$];
+    sqs_ref_pend_t late_leave[$];
     sqs_ref_hold_t done_hold[NUM_DE][$];
     sqs_ref_hold_t desc_hold[NUM_DE][$];
     longint lost_due[$];
     int holds_seen;
     int early_leaves_seen;
+    int late_leaves_seen;
     bit silent;
     longint silent_cycle;
     int reset_engines[int];
@@ -1023,6 +1025,7 @@ package sqs_ref_pkg;
       last_busy_abort.taken = -1000;
       last_bind_abort.taken = -1000;
       early_leave.delete();
+      late_leave.delete();
       foreach (done_hold[d]) begin
         done_hold[d].delete();
         desc_hold[d].delete();
@@ -2365,6 +2368,8 @@ package sqs_ref_pkg;
       if (source == SOURCE_DONE_ERR) begin
         add_hold(done_hold[port], now + from, a.reach + 1);
         early_leave.push_back(a);
+        for (int i = late_leave.size() - 1; i >= 0; i--) if (late_leave[i].port == port) late_leave.delete(i);
+        late_leave.push_back(a);
         return;
       end
 
@@ -2429,11 +2434,7 @@ package sqs_ref_pkg;
             abort_reach[j].reach <= a.taken + 2)
           alone = 0;
         if (!alone || silent || seq_on || shn_silent || fatal_maybe || fatal_definite || fatal_seen) continue;
-        if (lv.qsc_req[a.port+1] || lv.erst_req[a.port+1] || lv.done_valid[a.port] || last.done_valid[a.port])
-          continue;
-        if (!lv.edone_valid[a.port] || (lv.edone_valid & ~(1 << a.port)) != 0 || lv.desc_valid != 0 ||
-            lv.cpl_valid || dooms.size() != 0)
-          continue;
+        if (!judged_alone(a.port, lv)) continue;
         early_leaves_seen++;
         if (!lv.edone_ready[a.port])
           error($sformatf("done port %0d not ready 3 cycles after the error report of cycle %0d, whose abort had every output idle",
@@ -2441,6 +2442,37 @@ package sqs_ref_pkg;
       end
       while (abort_reach.size() > 0 && abort_reach[0].reach < now - 4 * IDLE_BEFORE_ABORT)
         void'(abort_reach.pop_front());
+    endfunction
+
+    // a report offered on its port that meets no other request, walk, busy done output,
+    // quiesce or silent mode, so only a hold can keep it out
+    function bit judged_alone(int port, sqs_ref_levels_t lv);
+      if (silent || seq_on || shn_silent || fatal_maybe || fatal_definite || fatal_seen) return 0;
+      if (lv.qsc_req[port+1] || lv.erst_req[port+1] || lv.done_valid[port]) return 0;
+      if (!lv.edone_valid[port] || (lv.edone_valid & ~(1 << port)) != 0 || lv.desc_valid != 0 ||
+          lv.cpl_valid || dooms.size() != 0)
+        return 0;
+      return 1;
+    endfunction
+
+    // However long the outputs are busy, the hold of an error report ends once they have all
+    // been idle for IDLE_BEFORE_ABORT cycles in a row after the report.
+    function void check_late_leave(sqs_ref_levels_t lv);
+      for (int i = late_leave.size() - 1; i >= 0; i--) begin
+        sqs_ref_pend_t a = late_leave[i];
+        if (now - outputs_busy_at <= IDLE_BEFORE_ABORT || now - a.taken <= IDLE_BEFORE_ABORT) continue;
+        if (outputs_busy_at >= 0 && now - outputs_busy_at > 4 * IDLE_BEFORE_ABORT &&
+            now - a.taken > 4 * IDLE_BEFORE_ABORT) begin
+          late_leave.delete(i);
+          continue;
+        end
+        if (!judged_alone(a.port, lv)) continue;
+        late_leave.delete(i);
+        late_leaves_seen++;
+        if (!lv.edone_ready[a.port])
+          error($sformatf("done port %0d still held for the error report of cycle %0d after every output was idle for %0d cycles",
+                          a.port, a.taken, now - outputs_busy_at - 1));
+      end
     endfunction
 
     function void add_event_abort(sqs_ref_op cause_op);
@@ -2856,6 +2888,7 @@ package sqs_ref_pkg;
         check_holds(desc_hold[d], lv.desc_ready[d], $sformatf("descriptor port %0d", d));
       end
       check_early_leave(lv);
+      check_late_leave(lv);
       if (lv.cancel_valid != 0 || lv.rel_valid || lv.cqe_valid) outputs_busy_at = now;
 
       if (lv.gack != p.gack) gf_change = now;

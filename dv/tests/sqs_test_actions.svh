@@ -653,6 +653,186 @@ class sqs_test_lost_bind extends sqs_test_abort_base;
   endtask
 endclass
 
+// Done reports that find a burst of their tag on the engine's tap, at command severity. Each
+// victim gets a second descriptor on its engine, and the engine holds its done reports until
+// the first one of every victim is queued while the second still has its burst open. One such
+// report holds every done port from T+2 to T+5, and two of them for different tags taken in
+// consecutive cycles lose the second abort, with LOST_ACTION in the fourth cycle after it.
+class sqs_test_done_busy extends sqs_test_abort_base;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    cfg.fetch_pct = 20;
+    cfg.read_weight = 1;
+    cfg.write_weight = 0;
+    cfg.none_weight = 0;
+    cfg.rd_latency = 40;
+    cfg.eng_tag_serial = 1'b0;
+    cfg.eng_bursts = 64;
+    cfg.eng_running = 8;
+  endfunction
+
+  function int report_index(int d, int tag, int gen);
+    foreach (env.engines[d].reports[i]) begin
+      if (env.engines[d].reports[i].tag == tag && env.engines[d].reports[i].gen == gen) return i;
+    end
+    return -1;
+  endfunction
+
+  // the reports of the victims go first, in the order of the victims
+  task prepare(int wanted, output int d, output sqs_cmd victims[$]);
+    d = -1;
+    victims.delete();
+    for (int cycles = 0; cycles < 20000 && d < 0; cycles++) begin
+      env.wait_cycles(1);
+      for (int e = 0; e < NUM_DMA && d < 0; e++) begin
+        running(e, victims);
+        if (victims.size() >= wanted) d = e;
+      end
+    end
+    if (d < 0) return;
+    while (victims.size() > wanted) void'(victims.pop_back());
+    env.engines[d].hold_reports = 1'b1;
+    cfg.rready_pct = 10;
+    foreach (victims[i]) inject_desc(victims[i], d, i);
+    for (int cycles = 0; cycles < 5000; cycles++) begin
+      bit ready = 1'b1;
+      env.wait_cycles(1);
+      foreach (victims[i]) begin
+        if (report_index(d, victims[i].tag, victims[i].gen) < 0 || probe.tag_open[victims[i].tag] == 0) ready = 1'b0;
+      end
+      if (ready) break;
+    end
+    for (int i = victims.size() - 1; i >= 0; i--) begin
+      int k = report_index(d, victims[i].tag, victims[i].gen);
+      if (k >= 0 && probe.tag_open[victims[i].tag] > 0) begin
+        edone_t entry = env.engines[d].reports[k];
+        env.engines[d].reports.delete(k);
+        env.engines[d].reports.push_front(entry);
+      end else begin
+        d = -1;
+      end
+    end
+  endtask
+
+  task let_go(int d);
+    env.engines[d].hold_reports = 1'b0;
+    env.wait_cycles(20);
+    cfg.rready_pct = 100;
+  endtask
+
+  // the cycles in which port d took reports of the victims, in their order
+  function void report_cycles(int d, sqs_cmd victims[$], longint from, output longint found[$]);
+    found.delete();
+    foreach (victims[i]) begin
+      for (longint c = from; c <= cycle(); c++) begin
+        if (history[c].edone_taken[d] && history[c].edone_tag[d] == victims[i].tag
+            && history[c].edone_gen[d] == victims[i].gen) begin
+          found.push_back(c);
+          break;
+        end
+      end
+    end
+  endfunction
+
+  task single();
+    bit done = 1'b0;
+    for (int attempt = 0; attempt < 10 && !done; attempt++) begin
+      int d;
+      sqs_cmd victims[$];
+      longint taken[$];
+      longint mark = cycle();
+      prepare(1, d, victims);
+      if (d < 0) begin
+        foreach (env.engines[i]) env.engines[i].hold_reports = 1'b0;
+        cfg.rready_pct = 100;
+        continue;
+      end
+      let_go(d);
+      report_cycles(d, victims, mark, taken);
+      if (taken.size() != 1) continue;
+      done = 1'b1;
+      wait_samples(taken[0] + 6);
+      $display("PROTO_DONE: tag %0d taken on port %0d in cycle %0d", victims[0].tag, d, taken[0]);
+      expect_low(1'b1, taken[0] + 2, taken[0] + 5, "PROTO_DONE");
+      env.wait_cycles(300);
+      check(released_with(victims[0].tag, victims[0].gen, CAUSE_DATA_ERR, taken[0]), $sformatf(
+            "PROTO_DONE: tag %0d not released with cause DATA_ERR", victims[0].tag));
+    end
+    check(done, "no done report found a burst of its tag on the tap");
+  endtask
+
+  task lost();
+    bit done = 1'b0;
+    log_entry_t entry;
+    bit ok;
+    int since;
+    log_pointer(since);
+    for (int attempt = 0; attempt < 10 && !done; attempt++) begin
+      int d;
+      sqs_cmd victims[$];
+      longint taken[$];
+      longint mark = cycle();
+      prepare(2, d, victims);
+      if (d < 0) begin
+        foreach (env.engines[i]) env.engines[i].hold_reports = 1'b0;
+        cfg.rready_pct = 100;
+        continue;
+      end
+      let_go(d);
+      report_cycles(d, victims, mark, taken);
+      if (taken.size() != 2 || taken[1] != taken[0] + 1) begin
+        env.wait_cycles(300);
+        check(cfs_seen < 0, "CSTS.CFS rose after two PROTO_DONE reports not taken back to back");
+        continue;
+      end
+      done = 1'b1;
+      wait_cfs(200);
+      $display("PROTO_DONE: tags %0d and %0d taken on port %0d in cycles %0d and %0d, CSTS.CFS in cycle %0d",
+               victims[0].tag, victims[1].tag, d, taken[0], taken[1], cfs_seen);
+      check(cfs_seen > taken[1] + 4 && cfs_seen <= taken[1] + 4 + 8, $sformatf(
+            "CSTS.CFS rose %0d cycles after the second report, LOST_ACTION is due in the fourth and CSTS.CFS within 8 after it",
+            cfs_seen - taken[1]));
+      find_entry(since, EV_LOST_ACTION, -1, entry, ok);
+      check(ok, "no LOST_ACTION entry in the log");
+      if (ok) begin
+        check(entry.level == SEV_FATAL && entry.source == 31 && entry.id == 0, $sformatf(
+              "LOST_ACTION logged as %s", describe_log(entry)));
+      end
+      expect_fatal_state("LOST_ACTION");
+    end
+    check(done, "no two PROTO_DONE reports were taken back to back");
+  endtask
+
+  virtual task body();
+    int since;
+    int lost_count;
+
+    start();
+    bring_up();
+    create_queues();
+    fork
+      record();
+    join_none
+    set_severity(EV_PROTO_DONE, SEV_COMMAND);
+    traffic(1000);
+    log_pointer(since);
+    single();
+    count_lost_actions(since, lost_count);
+    check(lost_count == 0, $sformatf("%0d LOST_ACTION entries in the log", lost_count));
+    check(cfs_seen < 0, "CSTS.CFS rose after a single PROTO_DONE report");
+    lost();
+    write_reg(sqs_fw::REG_SEVERITY, severity_default);
+    cfg.eng_tag_serial = 1'b1;
+    recover();
+    traffic(1000);
+    env.drain();
+  endtask
+endclass
+
 // A burst of tap errors on the fetch, data and CQ post engines, logged only, while parity
 // flags keep the log busy: entries are lost and counted, every error report still ends its
 // command with the DATA_ERR status, and nothing is fatal.
@@ -886,6 +1066,10 @@ function automatic sqs_test create_actions_test(string name);
     end
     "lost_action": begin
       sqs_test_lost_bind test = new(name);
+      return test;
+    end
+    "err_done_busy": begin
+      sqs_test_done_busy test = new(name);
       return test;
     end
     "event_tap_burst": begin
