@@ -2444,11 +2444,12 @@ package sqs_ref_pkg;
         void'(abort_reach.pop_front());
     endfunction
 
-    // a report offered on its port that meets no other request, walk, busy done output,
-    // quiesce or silent mode, so only a hold can keep it out
+    // a report offered on its port that meets no other request, walk, busy output, quiesce
+    // or silent mode, so only a hold can keep it out
     function bit judged_alone(int port, sqs_ref_levels_t lv);
       if (silent || seq_on || shn_silent || fatal_maybe || fatal_definite || fatal_seen) return 0;
       if (lv.qsc_req[port+1] || lv.erst_req[port+1] || lv.done_valid[port]) return 0;
+      if (lv.cancel_valid != 0 || lv.rel_valid || lv.cqe_valid) return 0;
       if (!lv.edone_valid[port] || (lv.edone_valid & ~(1 << port)) != 0 || lv.desc_valid != 0 ||
           lv.cpl_valid || dooms.size() != 0)
         return 0;
