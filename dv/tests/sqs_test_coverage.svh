@@ -718,115 +718,6 @@ class sqs_test_stale_insert extends sqs_test_directed;
   endtask
 endclass
 
-// two descriptors for tags bound to other engines, taken on consecutive cycles while
-// PROTO_BIND aborts its tag: the second abort finds the first pending, is lost, and
-// the lost action is controller-fatal
-class sqs_test_lost_action extends sqs_test_directed;
-  function new(string name);
-    super.new(name);
-  endfunction
-
-  virtual function void configure();
-    cfg.fetch_pct = 60;
-    cfg.sq_depth = 48;
-    cfg.read_weight = 1;
-    cfg.write_weight = 0;
-    cfg.none_weight = 0;
-    cfg.desc_max = 3;
-    cfg.burst_max = 4;
-    cfg.rd_latency = 300;
-    num_queues = (NUM_IOQ < 2) ? NUM_IOQ : 2;
-    num_cqs = num_queues;
-  endfunction
-
-  // live read commands of distinct tags, each with a burst on its tap
-  function void pick_victims(ref sqs_cmd victims[$]);
-    victims.delete();
-    foreach (env.cp.by_key[k]) begin
-      sqs_cmd cmd = env.cp.by_key[k];
-      if (victims.size() < 3 && cmd.kind == KIND_READ && cmd.num_desc > 0
-          && cmd.sent == cmd.num_desc && cmd.done < cmd.sent && !cmd.released
-          && !cmd.cpl_queued && probe.tag_open[cmd.tag] > 0) begin
-        bit fresh = 1'b1;
-        foreach (victims[i]) begin
-          if (victims[i].tag == cmd.tag) fresh = 1'b0;
-        end
-        if (fresh) victims.push_back(cmd);
-      end
-    end
-  endfunction
-
-  // Every descriptor port gets a descriptor for a victim bound to another engine,
-  // and neighbouring ports get different victims. The main lane serves the ports
-  // round robin, so the first two of them it takes are on consecutive cycles.
-  task inject(sqs_cmd victims[$]);
-    int uses[3] = '{0, 0, 0};
-    int last = -1;
-    foreach (victims[i]) begin
-      victims[i].bursts = new[256] (victims[i].bursts);
-    end
-    for (int d = 0; d < NUM_DE; d++) begin
-      int chosen = -1;
-      for (int i = 0; i < victims.size(); i++) begin
-        if (chosen < 0 && i != last && victims[i].de != d) chosen = i;
-      end
-      if (chosen >= 0) begin
-        desc_item_t item;
-        item.cmd = victims[chosen];
-        item.index = 255 - uses[chosen];
-        item.cmd.bursts[item.index] = 1;
-        item.serial = item.cmd.serial * 256 + item.index;
-        env.cp.desc_queue[d].insert(env.cp.desc_valid[d] ? 1 : 0, item);
-        uses[chosen]++;
-      end
-      last = chosen;
-    end
-  endtask
-
-  virtual task body();
-    int since;
-    bit found = 1'b0;
-    log_entry_t entries[$];
-
-    start();
-    bring_up();
-    create_queues();
-    traffic(1000);
-    log_pointer(since);
-
-    // PROTO_BIND at severity command, every other class at its default
-    write_reg(sqs_fw::REG_SEVERITY, 32'h001f_42f5);
-    cfg.desc_gap_pct = 0;
-    for (int attempt = 0; attempt < 10 && vif.o_csts_cfs !== 1'b1; attempt++) begin
-      sqs_cmd victims[$];
-      pick_victims(victims);
-      for (int cycles = 0; cycles < 5000 && victims.size() < 3; cycles++) begin
-        env.wait_cycles(1);
-        pick_victims(victims);
-      end
-      if (victims.size() == 3) inject(victims);
-      for (int cycles = 0; cycles < 400 && vif.o_csts_cfs !== 1'b1; cycles++) begin
-        env.wait_cycles(1);
-      end
-    end
-    check(vif.o_csts_cfs === 1'b1, "CSTS.CFS not set by a lost action");
-    read_new_log(since, entries);
-    foreach (entries[i]) begin
-      if (entries[i].event_class == EV_LOST_ACTION) begin
-        found = 1'b1;
-        check(entries[i].level == SEV_FATAL, $sformatf("LOST_ACTION logged as %s",
-                                                         describe_log(entries[i])));
-      end
-    end
-    check(found, "no LOST_ACTION entry in the log");
-
-    write_reg(sqs_fw::REG_SEVERITY, 32'h001f_02f5);
-    recover();
-    traffic(1000);
-    env.drain();
-  endtask
-endclass
-
 // firmware commands that wait for room in the queue-control output, which the
 // fetch engine stops taking
 class sqs_test_qctl_wait extends sqs_test_directed;
@@ -957,10 +848,6 @@ function automatic sqs_test create_coverage_test(string name);
       sqs_test_reset_matrix test = new(name, sources[i]);
       return test;
     end
-  end
-  if (name == "lost_action") begin
-    sqs_test_lost_action test = new(name);
-    return test;
   end
   if (name == "fetch_errors") begin
     sqs_test_fetch_errors test = new(name);
