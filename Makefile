@@ -170,6 +170,8 @@ COV_OUT = $(BUILD)/cov
 # the largest files where -Os took more than 105 s.
 COV_BUILD = verilator --binary --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps \
 	-Wno-fatal -o sim -j {jobs} --output-groups 0 -MAKEFLAGS OPT_FAST=-O1 --Mdir {build} --top-module {top}
+# builds of one top that take one more option, as TOP=OPTION
+COV_BUILD_OPTIONS ?= tb_vqm=$(abspath dv/cov/tb_vqm.vlt)
 COV_RUN = {build}/sim +verilator+seed+{seed} +verilator+coverage+file+coverage.dat
 
 .PHONY: coverage
@@ -180,7 +182,8 @@ coverage:
 	  SIM_BUILD='$(COV_BUILD)' SIM_RUN='$(COV_RUN)' SIM_RANDOM_INIT= python3 dv/run_tests.py \
 	    --list $(TESTS_LIST) --out $(COV_OUT)/run --builds $(COV_OUT)/build --seed $(SEED) --jobs $(JOBS) \
 	    --timeout 1800 --sizes $(NUM_TAGS) $(NUM_IOQ) $(NUM_DMA) $(addprefix --only-sizes ,$(COV_SIZES)) \
-	    $(addprefix --test ,$(TEST)) $(addprefix --skip ,$(COV_SKIP)) || status=1; \
+	    $(addprefix --test ,$(TEST)) $(addprefix --skip ,$(COV_SKIP)) \
+	    $(addprefix --build-option ,$(COV_BUILD_OPTIONS)) || status=1; \
 	  python3 dv/coverage.py $(COV_OUT)/run --out $(COV_OUT) --rtl $(RTL_F) --waivers rtl/lint/coverage.vlt \
 	    --bin-exclusions dv/cov/excluded_bins.txt --min $(COV_MIN) || status=1; \
 	  exit $$status

@@ -246,6 +246,8 @@ def build_and_queue(build, args, runner):
     os.makedirs(folder, exist_ok=True)
     fields = {"top": build["top"], "build": folder, "jobs": args.build_jobs}
     command = shlex.split(os.environ["SIM_BUILD"].format(**fields)) + build["compile"]
+    command += [word for top, _, word in map(lambda item: item.partition("="), args.build_option)
+                if top == build["top"]]
     log = os.path.join(folder, "build.log")
     start = time.monotonic()
     code = run_logged(command, log, folder, args.build_timeout)
@@ -287,6 +289,8 @@ def main():
     parser.add_argument("--builds", help="folder of the shared builds, when SIM_BUILD is set")
     parser.add_argument("--build-slots", type=int, default=2, help="builds at a time")
     parser.add_argument("--build-jobs", type=int, default=0, help="compile jobs of one build, 0 for --jobs")
+    parser.add_argument("--build-option", action="append", default=[], metavar="TOP=WORD",
+                        help="one more build option for the builds of a top")
     parser.add_argument("--build-timeout", type=int, default=3600, help="seconds per build")
     args = parser.parse_args()
 
