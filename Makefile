@@ -154,15 +154,13 @@ targets:
 mutants:
 	@python3 dv/mutants/mutate.py run $(MUTANT) --seed $(SEED) --jobs $(JOBS)
 
-# line and branch coverage of the RTL and the test plan's cover points, measured
-# in Verilator over the whole test list; the tests that differ only in their
-# plusargs share one build, and COV_SIZES=1024:64:4 runs the tests of one size
-# set only, which leaves the size bins unhit
+# line and branch coverage of the RTL of both blocks and the test plan's cover
+# points, measured in Verilator over the whole test list; the tests that differ
+# only in their plusargs share one build, and COV_SIZES=1024:64:4 runs the tests
+# of one size set only, which leaves the size bins unhit
 COV_MIN ?= 90
 COV_SIZES ?=
-# The tests of sqs_vqm are left out until its own coverage is measured: one
-# Verilator build of its system testbench takes about 20 minutes here.
-COV_SKIP ?= vqm_*
+COV_SKIP ?=
 COV_OUT = $(BUILD)/cov
 # Verilator joins its C++ files into one group per compile job by default, so
 # the build at 4,096 tags was left to a few long compiler runs. Every file is
@@ -184,7 +182,7 @@ coverage:
 	    --timeout 1800 --sizes $(NUM_TAGS) $(NUM_IOQ) $(NUM_DMA) $(addprefix --only-sizes ,$(COV_SIZES)) \
 	    $(addprefix --test ,$(TEST)) $(addprefix --skip ,$(COV_SKIP)) \
 	    $(addprefix --build-option ,$(COV_BUILD_OPTIONS)) || status=1; \
-	  python3 dv/coverage.py $(COV_OUT)/run --out $(COV_OUT) --rtl $(RTL_F) --waivers rtl/lint/coverage.vlt \
+	  python3 dv/coverage.py $(COV_OUT)/run --out $(COV_OUT) --rtl $(RTL_F) $(VQM_F) --waivers rtl/lint/coverage.vlt \
 	    --bin-exclusions dv/cov/excluded_bins.txt --min $(COV_MIN) || status=1; \
 	  exit $$status
 

@@ -1,11 +1,12 @@
 Coverage
 ========
 
-Line and branch coverage of the RTL and the cover points of the test plan are
-measured in Verilator, which runs the same testbenches as the project
-simulator. ``make coverage`` builds and runs the tests of the test list with
-coverage on, merges what they reached and fails when the RTL's line or branch
-coverage is below 90 %, when a cover bin is neither hit nor excluded, when a
+Line and branch coverage of the RTL of Squaresail-ERU and of the queue manager
+(``sqs_vqm``), and the cover points of the test plan, are measured in
+Verilator, which runs the same testbenches as the project simulator. ``make
+coverage`` builds and runs the tests of the test list with coverage on, merges
+what they reached and fails when the line or branch coverage of a unit or of
+the total is below 90 %, when a cover bin is neither hit nor excluded, when a
 build or a test fails, or when an exclusion no longer holds. The cover points
 themselves are described in `Verification <verification.rst>`_.
 
@@ -20,14 +21,23 @@ Two builds compile at a time, the largest first, and the tests of a build start
 as soon as it is done. Every test runs with its own plusargs and ``+seed``,
 and passes when it exits with status 0 and prints its ``PASS`` line.
 
+The builds of the queue manager's system testbench (``tb_vqm``) take the
+control file ``dv/cov/tb_vqm.vlt`` as well, which turns off the points of the
+testbench and of the units of Squaresail-ERU. Those units are measured by their
+own tests, and the C++ of the build is a seventh smaller without them.
+
 The report (``dv/coverage.py``) merges the coverage files of the passing tests
 with ``verilator_coverage`` and fails when a passing test wrote none. It keeps
-the line and branch points of the files in ``rtl/sqs_eru.f``, the common pieces
-included, and names each point by its module instead of its instance, so that
-``verilator_coverage`` adds up every instance, top and size of a module. The
-figures are those of ``verilator_coverage --report summary,hier`` on the result
+the line and branch points of the files in ``rtl/sqs_eru.f`` and
+``rtl/sqs_vqm.f``, the common pieces included, and names each point by its
+module instead of its instance, so that ``verilator_coverage`` adds up every
+instance, top and size of a module. The figures are those of
+``verilator_coverage --report summary,hier`` on the result
 (``build/cov/rtl.dat``), in total and by design unit, and the runner adds the
-design units of a unit together. The macro model in ``rtl/sqs_model.f`` and the
+design units of a unit together. A unit of Squaresail-ERU is a block with its
+submodules (``sqs_tdn`` holds ``sqs_tdn_head``), while every module of the
+queue manager is a unit of its own, except ``sqs_vqm_sched_pick``, which is
+counted with ``sqs_vqm_sched``. The macro model in ``rtl/sqs_model.f`` and the
 testbenches are not measured.
 
 ========= =====================================================================

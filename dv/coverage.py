@@ -174,8 +174,11 @@ def read_report(text):
     return totals, modules
 
 
+# the queue manager's modules by their own unit, sched_pick with sched
 def unit_of(module):
     words = module.split("_")
+    if words[:2] == ["sqs", "vqm"]:
+        return "_".join(words[:3])
     return f"sqs_{words[1]}" if words[0] == "sqs" and words[1:2] and words[1] in UNITS else "common"
 
 
@@ -215,7 +218,7 @@ def percent(hit, total):
 
 
 def report(args):
-    rtl_files = [path for path in list_files(args.rtl) if path.endswith((".sv", ".v"))]
+    rtl_files = sorted({path for rtl in args.rtl for path in list_files(rtl) if path.endswith((".sv", ".v"))})
     waivers = read_waivers(args.waivers)
     exclusions = read_bin_exclusions(args.bin_exclusions)
     merged, count = merge(args)
@@ -232,7 +235,8 @@ def report(args):
             row[2 * index] += hit
             row[2 * index + 1] += total
     out = [f"coverage of {count} passed tests, merged in {merged}", "", f"{'unit':<10} {'lines':>22} {'branches':>22}"]
-    for unit, row in sorted(units.items()) + [("total", [*totals["line"], *totals["branch"]])]:
+    rows = sorted(units.items()) + [("total", [*totals["line"], *totals["branch"]])]
+    for unit, row in rows:
         cells = [f"{percent(row[i], row[i + 1]):6.1f} % ({row[i]} of {row[i + 1]})" for i in (0, 2)]
         out.append(f"{unit:<10} {cells[0]:>22} {cells[1]:>22}")
     for waiver in waivers:
@@ -251,9 +255,11 @@ def report(args):
             problems.append(f"{waiver['where']}: exclusion matches no coverage point")
         if waiver["hit"]:
             problems.append(f"{waiver['where']}: excluded as unreachable, but reached")
-    for kind in ("line", "branch"):
-        if percent(*totals[kind]) < args.min:
-            problems.append(f"{kind} coverage {percent(*totals[kind]):.1f} % is below {args.min:g} %")
+    for unit, row in rows:
+        for index, kind in enumerate(("line", "branch")):
+            figure = percent(row[2 * index], row[2 * index + 1])
+            if figure < args.min:
+                problems.append(f"{unit} {kind} coverage {figure:.1f} % is below {args.min:g} %")
     with open(os.path.join(args.out, "summary.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(out) + "\n")
     print("\n".join(out))
@@ -265,7 +271,8 @@ def main():
     parser = argparse.ArgumentParser(description="Merges and checks the coverage of a test run in Verilator.")
     parser.add_argument("runs", help="folder of the test run, with results.txt")
     parser.add_argument("--out", default="build/cov")
-    parser.add_argument("--rtl", default="rtl/sqs_eru.f", help="file list of the measured RTL")
+    parser.add_argument("--rtl", nargs="+", default=["rtl/sqs_eru.f", "rtl/sqs_vqm.f"],
+                        help="file lists of the measured RTL")
     parser.add_argument("--waivers", default="rtl/lint/coverage.vlt")
     parser.add_argument("--bin-exclusions", default="dv/cov/excluded_bins.txt")
     parser.add_argument("--min", type=float, default=90.0, help="required line and branch coverage, %%")
