@@ -150,9 +150,13 @@ TARGET_TESTS = $(sort $(shell sed 's/\#.*//' $(TARGETS_LIST) | awk 'NF { print $
 targets:
 	@$(MAKE) --no-print-directory test TEST="$(TARGET_TESTS)"
 
-# deliberate one-line faults of dv/mutants/mutants.tsv, each run on a copy of the tree
+# deliberate one-line faults of dv/mutants/mutants.tsv, each run on a copy of
+# the tree; the runs of the mutants take no slot of a jobserver, so MUTANT_JOBS
+# bounds them beside other targets
+MUTANT_JOBS ?= $(JOBS)
+
 mutants:
-	@python3 dv/mutants/mutate.py run $(MUTANT) --seed $(SEED) --jobs $(JOBS)
+	@python3 dv/mutants/mutate.py run $(MUTANT) --seed $(SEED) --jobs $(MUTANT_JOBS)
 
 # line and branch coverage of the RTL of both blocks and the test plan's cover
 # points, measured in Verilator over the whole test list; the tests that differ
@@ -165,9 +169,10 @@ COV_OUT = $(BUILD)/cov
 # Verilator joins its C++ files into one group per compile job by default, so
 # the build at 4,096 tags was left to a few long compiler runs. Every file is
 # compiled on its own here, and at -O1, which took 19 s of CPU time on one of
-# the largest files where -Os took more than 105 s.
+# the largest files where -Os took more than 105 s. The build is given no -j:
+# its make takes the compile jobs from the jobserver of the test runner.
 COV_BUILD = verilator --binary --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps \
-	-Wno-fatal -o sim -j {jobs} --output-groups 0 -MAKEFLAGS OPT_FAST=-O1 --Mdir {build} --top-module {top}
+	-Wno-fatal -o sim --output-groups 0 -MAKEFLAGS OPT_FAST=-O1 --Mdir {build} --top-module {top}
 # builds of one top that take one more option, as TOP=OPTION
 COV_BUILD_OPTIONS ?= tb_vqm=$(abspath dv/cov/tb_vqm.vlt)
 COV_RUN = {build}/sim +verilator+seed+{seed} +verilator+coverage+file+coverage.dat

@@ -17,8 +17,12 @@ The test runner (``dv/run_tests.py``) groups the tests of ``dv/tests.list`` by
 top, sources and defines (the size variables and ``-D`` options) and builds
 each group once with ``verilator --binary --timing --assert --coverage-line
 --coverage-user``, so tests that differ only in their plusargs share a build.
-Two builds compile at a time, the largest first, and the tests of a build start
-as soon as it is done. Every test runs with its own plusargs and ``+seed``,
+Two builds are verilated at a time, the largest first, and the tests of a build
+start as soon as it is done. Every test run, every build and every compile job
+of the make that Verilator starts takes a slot of one jobserver: that of the
+make that called the runner, when it runs with ``-j``, or else one of the
+runner's own with ``JOBS`` slots. ``make -j 8 coverage test`` thus keeps both
+targets to 8 jobs together, and CI runs them so. Every test runs with its own plusargs and ``+seed``,
 and passes when it exits with status 0 and prints its ``PASS`` line.
 
 The builds of the queue manager's system testbench (``tb_vqm``) take the
@@ -85,7 +89,8 @@ variable      default      meaning
 ``COV_MIN``   90           required line and branch coverage, in percent
 ``TEST``                   run only these tests (names or patterns)
 ``SEED``      1            seed of every test
-``JOBS``      ``nproc``    compile jobs of each build, and tests at a time
+``JOBS``      ``nproc``    tests, builds and compile jobs at a time, when
+                           make runs without ``-j``
 ============= ============ ====================================================
 
 The size variables set the sizes of tests that name none, as in ``make test``.

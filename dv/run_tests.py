@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 import argparse
+import atexit
 import concurrent.futures
+import contextlib
 import fnmatch
 import os
 import re
@@ -8,12 +10,48 @@ import shlex
 import shutil
 import subprocess
 import sys
+import tempfile
+import threading
 import time
 
 SIZES = ("NUM_TAGS", "NUM_IOQ", "NUM_DMA", "NUM_VF")
 PASS_LINE = re.compile(r"^PASS\b", re.MULTILINE)
 FIGURE_LINE = re.compile(r"^FIGURE (\S+) (-?[0-9]+(?:\.[0-9]+)?) (\S+)$")
 BOUNDS = {"max": "at most", "min": "at least", "within": "within"}
+
+
+class Slots:
+    """Job slots of the make that started the runner, or of a jobserver of its
+    own with JOBS slots. The makes of the builds take their compile jobs from
+    it too, so that test, coverage and their builds share one limit."""
+
+    def __init__(self, jobs):
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if match:
+            self.fifo = os.open(match.group(1), os.O_RDWR)
+        else:
+            folder = tempfile.mkdtemp(prefix="slots")
+            atexit.register(shutil.rmtree, folder, True)
+            os.mkfifo(os.path.join(folder, "fifo"))
+            self.fifo = os.open(os.path.join(folder, "fifo"), os.O_RDWR)
+            os.write(self.fifo, b"+" * (jobs - 1))
+            os.environ["MAKEFLAGS"] = f"-j{jobs} --jobserver-auth=fifo:{os.path.join(folder, 'fifo')}"
+        self.own = threading.Lock()
+
+    # the runner's own slot first, as every client of a jobserver has one
+    @contextlib.contextmanager
+    def taken(self):
+        if self.own.acquire(blocking=False):
+            try:
+                yield
+            finally:
+                self.own.release()
+            return
+        token = os.read(self.fifo, 1)
+        try:
+            yield
+        finally:
+            os.write(self.fifo, token)
 
 
 def read_list(path):
@@ -188,9 +226,10 @@ def run(test, args, build=None):
         return test["name"], False, str(error), 0.0
     with open(os.path.join(folder, "command"), "w", encoding="utf-8") as handle:
         handle.write(shlex.join(command) + "\n")
-    start = time.monotonic()
-    code = run_logged(command, log, folder, args.timeout)
-    seconds = time.monotonic() - start
+    with args.slots.taken():
+        start = time.monotonic()
+        code = run_logged(command, log, folder, args.timeout)
+        seconds = time.monotonic() - start
     if code is None:
         return test["name"], False, f"timed out after {args.timeout} s", seconds
     with open(log, encoding="utf-8", errors="replace") as handle:
@@ -244,14 +283,15 @@ def group_builds(tests, args):
 def build_and_queue(build, args, runner):
     folder = os.path.join(args.builds, build["name"])
     os.makedirs(folder, exist_ok=True)
-    fields = {"top": build["top"], "build": folder, "jobs": args.build_jobs}
+    fields = {"top": build["top"], "build": folder}
     command = shlex.split(os.environ["SIM_BUILD"].format(**fields)) + build["compile"]
     command += [word for top, _, word in map(lambda item: item.partition("="), args.build_option)
                 if top == build["top"]]
     log = os.path.join(folder, "build.log")
-    start = time.monotonic()
-    code = run_logged(command, log, folder, args.build_timeout)
-    seconds = time.monotonic() - start
+    with args.slots.taken():
+        start = time.monotonic()
+        code = run_logged(command, log, folder, args.build_timeout)
+        seconds = time.monotonic() - start
     state = "built" if code == 0 else "timed out" if code is None else f"FAILED ({code})"
     print(f"{state} {build['name']} ({seconds:.0f} s, {len(build['tests'])} tests)", flush=True)
     if code != 0:
@@ -283,12 +323,11 @@ def main():
     parser.add_argument("--only-sizes", action="append", default=[], metavar="TAGS:IOQ:DMA")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--sizes", nargs=3, default=["1024", "64", "4"], metavar=SIZES[:3])
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="job slots without a make jobserver")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--targets", help="figures each test must print, with their bounds")
     parser.add_argument("--builds", help="folder of the shared builds, when SIM_BUILD is set")
     parser.add_argument("--build-slots", type=int, default=2, help="builds at a time")
-    parser.add_argument("--build-jobs", type=int, default=0, help="compile jobs of one build, 0 for --jobs")
     parser.add_argument("--build-option", action="append", default=[], metavar="TOP=WORD",
                         help="one more build option for the builds of a top")
     parser.add_argument("--build-timeout", type=int, default=3600, help="seconds per build")
@@ -297,7 +336,6 @@ def main():
     args.root = os.getcwd()
     args.out = os.path.abspath(args.out)
     args.builds = os.path.abspath(args.builds or os.path.join(args.out, "build"))
-    args.build_jobs = args.build_jobs or args.jobs
     tests = read_list(args.list)
     names = [test["name"] for test in tests]
     unknown = [pattern for pattern in args.test + args.skip if not fnmatch.filter(names, pattern)]
@@ -318,6 +356,7 @@ def main():
         test["targets"] = targets.get(test["name"], {})
 
     os.makedirs(args.out, exist_ok=True)
+    args.slots = Slots(max(1, args.jobs))
     results = run_all(tests, args)
     with open(os.path.join(args.out, "results.txt"), "w", encoding="utf-8") as handle:
         handle.writelines(f"{name} {'pass' if passed else 'fail'} {seconds:.1f}\n"
