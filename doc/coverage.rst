@@ -76,9 +76,11 @@ Running
 -------
 
 ``make coverage`` runs every test of the list, at every size it names. The
-tests at the default sizes reach every line and branch that the whole list
-reaches, but the size bins and several cover points need the builds at 64 and
-4,096 tags, 1 and 128 queues and 1 and 8 engines. The variables are:
+tests of Squaresail-ERU at the default sizes reach every line and branch that
+its whole list reaches, but the size bins and several cover points need the
+builds at 64 and 4,096 tags, 1 and 128 queues and 1 and 8 engines. The system
+tests of the queue manager run at 15 VFs and at the two extremes, 1 VF with
+64 tags and 63 VFs with 4,096 tags. The variables are:
 
 ============= ============ ====================================================
 variable      default      meaning
@@ -154,8 +156,9 @@ file                   code                    reason
 Results
 -------
 
-The figures below were measured at seed 1 by ``make coverage`` over the whole
-test list, 151 tests in 28 builds, on the RTL of this release. Every test
+The figures below are of Squaresail-ERU alone, measured at seed 1 by ``make
+coverage`` over the whole test list but the tests of the queue manager, 151
+tests in 28 builds, on the RTL of this release. Every test
 passed in Verilator. The counts are Verilator's line and branch points, merged
 over instances, parameter sets and sizes as described above.
 
