@@ -220,13 +220,13 @@ The units of the queue manager have no figures from a whole run yet. The
 build of ``tb_vqm`` at 15 VFs is verilated in 22 s. Without
 ``dv/cov/tb_vqm.vlt`` it compiles 221 C++ files (35 MB) in 639 s of CPU time,
 228 s at ``-j 4`` with a load average of 6 to 17, and the control file takes
-5 MB off. The build at 63 VFs and 4,096 tags is twice that size (72 MB). With a load average of
-50 to 70 on the shared machine, both builds ran past the limit of 60 minutes
-per build and failed.
+5 MB off. The build at 63 VFs and 4,096 tags is twice that size (72 MB). In a run at ``JOBS=2``
+with a load average of 50 to 70 on the shared machine, both builds ran past
+the limit of 60 minutes per build and failed.
 
-Four tests of the queue manager pass in the simulator and fail in Verilator
-(``vqm_random_b``, ``vqm_sched``, ``vqm_sched_small`` and ``vqm_sched_large``,
-see the README's known issues), so their coverage is missing from the figures
+Five tests of the queue manager pass in the simulator and fail in Verilator
+(``vqm_random_b``, ``vqm_random_vf1``, ``vqm_sched``, ``vqm_sched_small`` and
+``vqm_sched_large``, see the README's known issues), so their coverage is missing from the figures
 while they fail.
 
 Cover points
