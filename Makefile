@@ -150,26 +150,31 @@ TARGET_TESTS = $(sort $(shell sed 's/\#.*//' $(TARGETS_LIST) | awk 'NF { print $
 targets:
 	@$(MAKE) --no-print-directory test TEST="$(TARGET_TESTS)"
 
-# deliberate one-line faults of dv/mutants/mutants.tsv, each run on a copy of the tree
-mutants:
-	@python3 dv/mutants/mutate.py run $(MUTANT) --seed $(SEED) --jobs $(JOBS)
+# deliberate one-line faults of dv/mutants/mutants.tsv, each run on a copy of
+# the tree; the runs of the mutants take no slot of a jobserver, so MUTANT_JOBS
+# bounds them beside other targets
+MUTANT_JOBS ?= $(JOBS)
 
-# line and branch coverage of the RTL and the test plan's cover points, measured
-# in Verilator over the whole test list; the tests that differ only in their
-# plusargs share one build, and COV_SIZES=1024:64:4 runs the tests of one size
-# set only, which leaves the size bins unhit
+mutants:
+	@python3 dv/mutants/mutate.py run $(MUTANT) --seed $(SEED) --jobs $(MUTANT_JOBS)
+
+# line and branch coverage of the RTL of both blocks and the test plan's cover
+# points, measured in Verilator over the whole test list; the tests that differ
+# only in their plusargs share one build, and COV_SIZES=1024:64:4 runs the tests
+# of one size set only, which leaves the size bins unhit
 COV_MIN ?= 90
 COV_SIZES ?=
-# The tests of sqs_vqm are left out until its own coverage is measured: one
-# Verilator build of its system testbench takes about 20 minutes here.
-COV_SKIP ?= vqm_*
+COV_SKIP ?=
 COV_OUT = $(BUILD)/cov
 # Verilator joins its C++ files into one group per compile job by default, so
 # the build at 4,096 tags was left to a few long compiler runs. Every file is
 # compiled on its own here, and at -O1, which took 19 s of CPU time on one of
-# the largest files where -Os took more than 105 s.
+# the largest files where -Os took more than 105 s. The build is given no -j:
+# its make takes the compile jobs from the jobserver of the test runner.
 COV_BUILD = verilator --binary --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps \
-	-Wno-fatal -o sim -j {jobs} --output-groups 0 -MAKEFLAGS OPT_FAST=-O1 --Mdir {build} --top-module {top}
+	-Wno-fatal -o sim --output-groups 0 -MAKEFLAGS OPT_FAST=-O1 --Mdir {build} --top-module {top}
+# builds of one top that take one more option, as TOP=OPTION
+COV_BUILD_OPTIONS ?= tb_vqm=$(abspath dv/cov/tb_vqm.vlt)
 COV_RUN = {build}/sim +verilator+seed+{seed} +verilator+coverage+file+coverage.dat
 
 .PHONY: coverage
@@ -180,8 +185,9 @@ coverage:
 	  SIM_BUILD='$(COV_BUILD)' SIM_RUN='$(COV_RUN)' SIM_RANDOM_INIT= python3 dv/run_tests.py \
 	    --list $(TESTS_LIST) --out $(COV_OUT)/run --builds $(COV_OUT)/build --seed $(SEED) --jobs $(JOBS) \
 	    --timeout 1800 --sizes $(NUM_TAGS) $(NUM_IOQ) $(NUM_DMA) $(addprefix --only-sizes ,$(COV_SIZES)) \
-	    $(addprefix --test ,$(TEST)) $(addprefix --skip ,$(COV_SKIP)) || status=1; \
-	  python3 dv/coverage.py $(COV_OUT)/run --out $(COV_OUT) --rtl $(RTL_F) --waivers rtl/lint/coverage.vlt \
+	    $(addprefix --test ,$(TEST)) $(addprefix --skip ,$(COV_SKIP)) \
+	    $(addprefix --build-option ,$(COV_BUILD_OPTIONS)) || status=1; \
+	  python3 dv/coverage.py $(COV_OUT)/run --out $(COV_OUT) --rtl $(RTL_F) $(VQM_F) --waivers rtl/lint/coverage.vlt \
 	    --bin-exclusions dv/cov/excluded_bins.txt --min $(COV_MIN) || status=1; \
 	  exit $$status
 

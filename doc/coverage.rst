@@ -1,11 +1,12 @@
 Coverage
 ========
 
-Line and branch coverage of the RTL and the cover points of the test plan are
-measured in Verilator, which runs the same testbenches as the project
-simulator. ``make coverage`` builds and runs the tests of the test list with
-coverage on, merges what they reached and fails when the RTL's line or branch
-coverage is below 90 %, when a cover bin is neither hit nor excluded, when a
+Line and branch coverage of the RTL of Squaresail-ERU and of the queue manager
+(``sqs_vqm``), and the cover points of the test plan, are measured in
+Verilator, which runs the same testbenches as the project simulator. ``make
+coverage`` builds and runs the tests of the test list with coverage on, merges
+what they reached and fails when the line or branch coverage of a unit or of
+the total is below 90 %, when a cover bin is neither hit nor excluded, when a
 build or a test fails, or when an exclusion no longer holds. The cover points
 themselves are described in `Verification <verification.rst>`_.
 
@@ -16,18 +17,31 @@ The test runner (``dv/run_tests.py``) groups the tests of ``dv/tests.list`` by
 top, sources and defines (the size variables and ``-D`` options) and builds
 each group once with ``verilator --binary --timing --assert --coverage-line
 --coverage-user``, so tests that differ only in their plusargs share a build.
-Two builds compile at a time, the largest first, and the tests of a build start
-as soon as it is done. Every test runs with its own plusargs and ``+seed``,
+Two builds are verilated at a time, the largest first, and the tests of a build
+start as soon as it is done. Every test run, every build and every compile job
+of the make that Verilator starts takes a slot of one jobserver: that of the
+make that called the runner, when it runs with ``-j``, or else one of the
+runner's own with ``JOBS`` slots. ``make -j 8 coverage test`` thus keeps both
+targets to 8 jobs together, and CI runs them so. Every test runs with its own plusargs and ``+seed``,
 and passes when it exits with status 0 and prints its ``PASS`` line.
+
+The builds of the queue manager's system testbench (``tb_vqm``) take the
+control file ``dv/cov/tb_vqm.vlt`` as well, which turns off the points of the
+testbench and of the units of Squaresail-ERU. Those units are measured by their
+own tests, and the C++ of the build is a seventh smaller without them.
 
 The report (``dv/coverage.py``) merges the coverage files of the passing tests
 with ``verilator_coverage`` and fails when a passing test wrote none. It keeps
-the line and branch points of the files in ``rtl/sqs_eru.f``, the common pieces
-included, and names each point by its module instead of its instance, so that
-``verilator_coverage`` adds up every instance, top and size of a module. The
-figures are those of ``verilator_coverage --report summary,hier`` on the result
+the line and branch points of the files in ``rtl/sqs_eru.f`` and
+``rtl/sqs_vqm.f``, the common pieces included, and names each point by its
+module instead of its instance, so that ``verilator_coverage`` adds up every
+instance, top and size of a module. The figures are those of
+``verilator_coverage --report summary,hier`` on the result
 (``build/cov/rtl.dat``), in total and by design unit, and the runner adds the
-design units of a unit together. The macro model in ``rtl/sqs_model.f`` and the
+design units of a unit together. A unit of Squaresail-ERU is a block with its
+submodules (``sqs_tdn`` holds ``sqs_tdn_head``), while every module of the
+queue manager is a unit of its own, except ``sqs_vqm_sched_pick``, which is
+counted with ``sqs_vqm_sched``. The macro model in ``rtl/sqs_model.f`` and the
 testbenches are not measured.
 
 ========= =====================================================================
@@ -62,9 +76,11 @@ Running
 -------
 
 ``make coverage`` runs every test of the list, at every size it names. The
-tests at the default sizes reach every line and branch that the whole list
-reaches, but the size bins and several cover points need the builds at 64 and
-4,096 tags, 1 and 128 queues and 1 and 8 engines. The variables are:
+tests of Squaresail-ERU at the default sizes reach every line and branch that
+its whole list reaches, but the size bins and several cover points need the
+builds at 64 and 4,096 tags, 1 and 128 queues and 1 and 8 engines. The system
+tests of the queue manager run at 15 VFs and at the two extremes, 1 VF with
+64 tags and 63 VFs with 4,096 tags. The variables are:
 
 ============= ============ ====================================================
 variable      default      meaning
@@ -75,7 +91,8 @@ variable      default      meaning
 ``COV_MIN``   90           required line and branch coverage, in percent
 ``TEST``                   run only these tests (names or patterns)
 ``SEED``      1            seed of every test
-``JOBS``      ``nproc``    compile jobs of each build, and tests at a time
+``JOBS``      ``nproc``    tests, builds and compile jobs at a time, when
+                           make runs without ``-j``
 ============= ============ ====================================================
 
 The size variables set the sizes of tests that name none, as in ``make test``.
@@ -139,8 +156,9 @@ file                   code                    reason
 Results
 -------
 
-The figures below were measured at seed 1 by ``make coverage`` over the whole
-test list, 151 tests in 28 builds, on the RTL of this release. Every test
+The figures below are of Squaresail-ERU alone, measured at seed 1 by ``make
+coverage`` over the whole test list but the tests of the queue manager, 151
+tests in 28 builds, on the RTL of this release. Every test
 passed in Verilator. The counts are Verilator's line and branch points, merged
 over instances, parameter sets and sizes as described above.
 
@@ -209,6 +227,19 @@ point                   code                  why no test reaches it
 ``eru_fault_wait_delete_sq`` deletes an SQ whose queue fault waits for a slot.
 At seed 1 the delete took the first slot that freed, and the fault was then
 dropped because its SQ was no longer active, with its pending bit still set.
+
+The units of the queue manager have no figures from a whole run yet. The
+build of ``tb_vqm`` at 15 VFs is verilated in 22 s. Without
+``dv/cov/tb_vqm.vlt`` it compiles 221 C++ files (35 MB) in 639 s of CPU time,
+228 s at ``-j 4`` with a load average of 6 to 17, and the control file takes
+5 MB off. The build at 63 VFs and 4,096 tags is twice that size (72 MB). In a run at ``JOBS=2``
+with a load average of 50 to 70 on the shared machine, both builds ran past
+the limit of 60 minutes per build and failed.
+
+Five tests of the queue manager pass in the simulator and fail in Verilator
+(``vqm_random_b``, ``vqm_random_vf1``, ``vqm_sched``, ``vqm_sched_small`` and
+``vqm_sched_large``, see the README's known issues), so their coverage is missing from the figures
+while they fail.
 
 Cover points
 ------------
