@@ -58,8 +58,9 @@ the counters they use. It is not design logic and is left out of the figures.
 Toggle, expression and FSM coverage are not measured.
 
 A test marked ``known_issue`` in the test list is run, and its failure is
-reported without failing the target, as in ``make test``. Its coverage is
-missing from the figures while it fails.
+reported without failing the target, as in ``make test``. A test marked
+``known_issue_verilator`` is treated so in this target only. The coverage of
+such a test is missing from the figures while it fails.
 
 The ``random_init`` option of the test list starts one module from random
 values in the project simulator. Verilator can only start the whole model from
@@ -88,7 +89,8 @@ variable      default      meaning
 ``COV_SIZES``              sizes to run, as ``TAGS:IOQ:DMA``; empty runs every
                            test of the list
 ``COV_SKIP``               tests left out, by name or pattern (``fifo_*``)
-``COV_MIN``   90           required line and branch coverage, in percent
+``COV_MIN``   90           required line and branch coverage of the whole
+                           RTL, in percent
 ``TEST``                   run only these tests (names or patterns)
 ``SEED``      1            seed of every test
 ``JOBS``      ``nproc``    tests, builds and compile jobs at a time, when

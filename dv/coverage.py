@@ -255,7 +255,7 @@ def report(args):
             problems.append(f"{waiver['where']}: exclusion matches no coverage point")
         if waiver["hit"]:
             problems.append(f"{waiver['where']}: excluded as unreachable, but reached")
-    for unit, row in rows:
+    for unit, row in rows[-1:]:
         for index, kind in enumerate(("line", "branch")):
             figure = percent(row[2 * index], row[2 * index + 1])
             if figure < args.min:

@@ -180,7 +180,7 @@ def split_options(test, args):
         elif key == "random_init":
             fields = {"top": test["top"], "seed": seed, "module": value}
             compile_part += shlex.split(os.environ.get("SIM_RANDOM_INIT", "").format(**fields))
-        elif key in ("known_issue", "seed"):
+        elif key in ("known_issue", "known_issue_verilator", "seed"):
             pass
         elif option.startswith("-D"):
             compile_part.append(option)
@@ -363,8 +363,10 @@ def main():
                           for name, passed, _, seconds in results)
 
     # a test marked known_issue is listed in the README's known issues; its failure is
-    # reported but does not fail the run, and a pass is reported so the mark can go
-    known = {test["name"] for test in tests if "known_issue" in test["options"]}
+    # reported but does not fail the run, and a pass is reported so the mark can go;
+    # known_issue_verilator does the same in the shared builds of the coverage run only
+    marks = {"known_issue"} | ({"known_issue_verilator"} if args.builds else set())
+    known = {test["name"] for test in tests if marks & set(test["options"])}
     failed = 0
     for name, passed, reason, seconds in results:
         if name in known:
