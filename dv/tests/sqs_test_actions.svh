@@ -201,6 +201,15 @@ class sqs_test_abort_base extends sqs_test_event_base;
     return (at >= e) ? $sformatf("E+%0d", at - e) : $sformatf("E-%0d", e - at);
   endfunction
 
+  // a miss that ended in a controller-fatal event is cleared by a controller reset
+  task after_miss(int event_class);
+    if (cfs_seen < 0) return;
+    recover();
+    set_severity(event_class, SEV_COMMAND);
+    traffic(500);
+    cfs_seen = -1;
+  endtask
+
   // every port of a kind must show its ready low from `from` to `to`
   function void expect_low(bit done, longint from, longint to, string what);
     for (longint c = from; c <= to; c++) begin
@@ -684,12 +693,13 @@ class sqs_test_done_busy extends sqs_test_abort_base;
   endfunction
 
   // the reports of the victims go first, in the order of the victims
-  task prepare(int wanted, output int d, output sqs_cmd victims[$]);
+  task prepare(int wanted, output int d, output sqs_cmd victims[$], input int skip = -1);
     d = -1;
     victims.delete();
     for (int cycles = 0; cycles < 20000 && d < 0; cycles++) begin
       env.wait_cycles(1);
       for (int e = 0; e < NUM_DMA && d < 0; e++) begin
+        if (e == skip) continue;
         running(e, victims);
         if (victims.size() >= wanted) d = e;
       end
