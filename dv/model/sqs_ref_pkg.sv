@@ -816,7 +816,6 @@ package sqs_ref_pkg;
     bit ready;
     bit en_pending;
     longint en_cycle;
-    int en_slack;
     bit adm_known;
     logic [63:0] adm_sq_base;
     logic [11:0] adm_sq_size;
@@ -860,6 +859,8 @@ package sqs_ref_pkg;
     qstate_e en_prev_sq0;
     qstate_e en_prev_cq0;
     longint outputs_busy_at;
+    longint main_taken_at;
+    int main_taken_port;
     sqs_ref_pend_t abort_reach[$];
     sqs_ref_pend_t last_busy_abort;
     sqs_ref_pend_t last_bind_abort;
@@ -1021,6 +1022,7 @@ package sqs_ref_pkg;
       en_cancelled = 0;
       en_gfence_low = 0;
       outputs_busy_at = -1000;
+      main_taken_at = -1;
       abort_reach.delete();
       last_busy_abort.taken = -1000;
       last_bind_abort.taken = -1000;
@@ -2257,6 +2259,11 @@ package sqs_ref_pkg;
                                 int epoch);
       sqs_ref_op op = new(serial++, kind, now);
       sqs_ref_cmd c = (tag < NUM_TAGS) ? cur[tag] : null;
+      if (main_taken_at == now)
+        error($sformatf("two main-lane requests taken in cycle %0d, on port %0d and port %0d", now,
+                        main_taken_port, port));
+      main_taken_at = now;
+      main_taken_port = port;
       op.port = port;
       op.engine = engine;
       op.tag = tag;
@@ -2324,21 +2331,16 @@ package sqs_ref_pkg;
     function void edone(int d, int tag, int gen, bit flushed, bit err);
       sqs_ref_op op = request(REQUEST_DONE, PORT_DONE0 + d, d, tag, gen, 0, 0);
       int e = d + 1;
-      bit busy_definite = 0;
-      bit busy_maybe = 0;
+      bit busy;
       op.flushed = flushed;
       op.err = err;
       attach(op);
 
-      // A burst that starts or ends on the tap in the edge of the done report may or may not
-      // count as on the tap, so only a burst taken on an earlier edge and still open is certain.
-      if (open_before(e, tag) > 0) busy_definite = 1;
-      else if (id_open[e].exists(tag)) busy_maybe = 1;
-      else if (id_closed[e].exists(tag) && id_closed[e][tag] == now) busy_maybe = 1;
-      if ((busy_definite || busy_maybe) && sev(EV_PROTO_DONE) == SEV_COMMAND)
-        source_event(SOURCE_DONE_BUSY, d, tag, gen, busy_definite);
-      if ((busy_definite || busy_maybe) && !op.lenient && op.owner != null)
-        proto_event(op, EV_PROTO_DONE, busy_definite);
+      // A burst counts from the edge after its address handshake to the edge before its last
+      // beat, so one that starts or ends in the edge of the report does not make it fire.
+      busy = open_before(e, tag) > 0;
+      if (busy && sev(EV_PROTO_DONE) == SEV_COMMAND) source_event(SOURCE_DONE_BUSY, d, tag, gen, 1);
+      if (busy && !op.lenient && op.owner != null) proto_event(op, EV_PROTO_DONE, 1);
 
       // reports that the table drops make an abort too
       if (err && sev(EV_DONE_ERR) == SEV_COMMAND) source_event(SOURCE_DONE_ERR, d, tag, gen, 1);
@@ -2376,10 +2378,10 @@ package sqs_ref_pkg;
       // only an event taken in the cycle right after another of its source can find the
       // register full, since the holds start one cycle later
       prev = (source == SOURCE_DONE_BUSY) ? last_busy_abort : last_bind_abort;
-      if (prev.taken == now - 1 || prev.taken == now) begin
+      if (prev.taken == now - 1) begin
         kept = 0;
         if (prev.tag != tag || prev.gen != gen) begin
-          if (prev.definite && definite && prev.taken == now - 1) begin
+          if (prev.definite && definite) begin
             lost_due.push_back(a.reach);
             note($sformatf("LOST_ACTION due in cycle %0d: %s abort for tag %0d gen %0d dropped",
                            a.reach, source.name(), tag, gen));
@@ -2444,12 +2446,12 @@ package sqs_ref_pkg;
         void'(abort_reach.pop_front());
     endfunction
 
-    // a report offered on its port that meets no other request, walk, busy output, quiesce
-    // or silent mode, so only a hold can keep it out
+    // A report offered on its port that meets no other request, walk, busy done output,
+    // quiesce or silent mode, so only a hold can keep it out. The cancel, release and
+    // completion outputs may be busy with the abort's own writes, which fit the buffers.
     function bit judged_alone(int port, sqs_ref_levels_t lv);
       if (silent || seq_on || shn_silent || fatal_maybe || fatal_definite || fatal_seen) return 0;
       if (lv.qsc_req[port+1] || lv.erst_req[port+1] || lv.done_valid[port]) return 0;
-      if (lv.cancel_valid != 0 || lv.rel_valid || lv.cqe_valid) return 0;
       if (!lv.edone_valid[port] || (lv.edone_valid & ~(1 << port)) != 0 || lv.desc_valid != 0 ||
           lv.cpl_valid || dooms.size() != 0)
         return 0;
@@ -2702,7 +2704,6 @@ package sqs_ref_pkg;
       en_cancelled = 0;
       en_gfence_low = 0;
       en_cycle = now;
-      en_slack = 0;
       en_prev_sq_base = last.adm_sq_base;
       en_prev_cq_base = last.adm_cq_base;
       en_prev_sq0 = sq_state[0];
@@ -2921,7 +2922,7 @@ package sqs_ref_pkg;
           if (lv.adm_sq_base !== en_prev_sq_base || lv.adm_cq_base !== en_prev_cq_base)
             error("admin queue outputs loaded by an enable that CSTS.CFS had cancelled");
           note("enable cancelled by CSTS.CFS before it took effect");
-        end else if (en_slack == 0 && lv.gfence)
+        end else if (lv.gfence)
           error($sformatf("o_gfence not lowered in the second cycle after the CC write of cycle %0d", en_cycle));
       end
       if (en_pending && en_exact && now == en_cycle + 3) begin
@@ -2935,16 +2936,15 @@ package sqs_ref_pkg;
               lv.adm_cq_base !== adm_cq_base || lv.adm_cq_size !== adm_cq_size)
             error("admin queue outputs not loaded by an enable that CSTS.CFS cancelled late");
           note("enable cancelled by CSTS.CFS after loading the admin queue");
-        end else if (en_slack == 0 && !lv.rdy)
+        end else if (!lv.rdy)
           error($sformatf("CSTS.RDY not set in the third cycle after the CC write of cycle %0d", en_cycle));
       end
       if (en_pending) begin
-        if (!lv.qctl_ready) en_slack++;
         if (lv.rdy && !p.rdy) begin
           en_pending = 0;
           ready = 1;
           adm_known = 1;
-        end else if (now > en_cycle + 8 + en_slack) begin
+        end else if (now > en_cycle + 8) begin
           error($sformatf("CSTS.RDY not set within 8 cycles of CC.EN (written cycle %0d)", en_cycle));
           en_pending = 0;
           ready = lv.rdy;

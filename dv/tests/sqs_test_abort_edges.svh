@@ -1,4 +1,4 @@
-// Two done ports take reports that find bursts of their tags on their taps in one cycle, at
+// Two done ports offer, in one cycle, reports that find bursts of their tags on their taps, at
 // command severity for PROTO_DONE.
 class sqs_test_done_pair extends sqs_test_done_busy;
   function new(string name);
@@ -31,8 +31,6 @@ class sqs_test_done_pair extends sqs_test_done_busy;
 
   task pair();
     bit done = 1'b0;
-    int since;
-    log_pointer(since);
     for (int attempt = 0; attempt < 20 && !done; attempt++) begin
       int engines[2];
       sqs_cmd victims[2];
@@ -40,7 +38,9 @@ class sqs_test_done_pair extends sqs_test_done_busy;
       longint second[$];
       sqs_cmd one[$];
       bit ok;
+      int since;
       longint mark = cycle();
+      log_pointer(since);
       prepare_pair(engines, victims, ok);
       if (!ok) continue;
 
@@ -55,27 +55,53 @@ class sqs_test_done_pair extends sqs_test_done_busy;
       report_cycles(engines[0], one, mark, first);
       one[0] = victims[1];
       report_cycles(engines[1], one, mark, second);
-      if (first.size() != 1 || second.size() != 1 || first[0] != second[0]) begin
-        $display("PROTO_DONE attempt %0d: ports %0d and %0d took %0d and %0d reports of the victims (%s)", attempt,
-                 engines[0], engines[1], first.size(), second.size(),
-                 (first.size() == 1 && second.size() == 1) ? $sformatf("cycles %0d and %0d", first[0], second[0]) : "-");
+      if (first.size() == 1 && second.size() == 1) begin
+        longint early = (first[0] < second[0]) ? first[0] : second[0];
+        done = history[early].edone_valid[engines[0]] && history[early].edone_valid[engines[1]]
+            && history[early].edone_tag[engines[0]] == victims[0].tag
+            && history[early].edone_tag[engines[1]] == victims[1].tag;
+      end
+      if (!done) begin
+        $display("PROTO_DONE attempt %0d: ports %0d and %0d did not offer the victims' reports in one cycle", attempt,
+                 engines[0], engines[1]);
         env.wait_cycles(300);
         after_miss(EV_PROTO_DONE);
         continue;
       end
-      done = 1'b1;
-      $display("PROTO_DONE: tags %0d and %0d taken on ports %0d and %0d in cycle %0d", victims[0].tag,
-               victims[1].tag, engines[0], engines[1], first[0]);
-      wait_samples(first[0] + 6);
-      expect_low(1'b1, first[0] + 2, first[0] + 5, "two PROTO_DONE reports in one cycle");
-      env.wait_cycles(300);
-      judge_pair(victims, first[0], since);
+      $display("PROTO_DONE: tags %0d and %0d offered together on ports %0d and %0d, taken in cycles %0d and %0d",
+               victims[0].tag, victims[1].tag, engines[0], engines[1], first[0], second[0]);
+      judge_pair(victims, first[0], second[0], since);
     end
-    check(done, "no two PROTO_DONE reports were taken in one cycle");
+    check(done, "no two done ports offered PROTO_DONE reports in one cycle");
   endtask
 
-  // outcome of two aborts of one source raised in the same cycle
-  virtual task judge_pair(sqs_cmd victims[2], longint taken, int since);
+  // The main lane takes the two reports in different cycles. The second one, taken right
+  // after the first before the hold starts, finds the register full.
+  task judge_pair(sqs_cmd victims[2], longint first, longint second, int since);
+    longint early = (first < second) ? first : second;
+    longint late = (first < second) ? second : first;
+    check(late != early, $sformatf("two done reports taken in cycle %0d", early));
+    wait_samples(early + 6);
+    expect_low(1'b1, early + 2, early + 5, "first of two PROTO_DONE reports");
+    if (late == early + 1) begin
+      log_entry_t entry;
+      bit ok;
+      wait_cfs(200);
+      check(cfs_seen > late + 4 && cfs_seen <= late + 4 + 8, $sformatf(
+            "CSTS.CFS rose %0d cycles after the second report, LOST_ACTION is due in the fourth and CSTS.CFS within 8 after it",
+            cfs_seen - late));
+      find_entry(since, EV_LOST_ACTION, -1, entry, ok);
+      check(ok, "no LOST_ACTION entry in the log");
+      expect_fatal_state("LOST_ACTION");
+      after_miss(EV_PROTO_DONE);
+    end else begin
+      env.wait_cycles(300);
+      check(cfs_seen < 0, "CSTS.CFS rose after two PROTO_DONE reports not taken back to back");
+      foreach (victims[i]) begin
+        check(released_with(victims[i].tag, victims[i].gen, CAUSE_DATA_ERR, early), $sformatf(
+              "PROTO_DONE: tag %0d not released with cause DATA_ERR", victims[i].tag));
+      end
+    end
   endtask
 
   virtual task body();
@@ -96,7 +122,7 @@ class sqs_test_done_pair extends sqs_test_done_busy;
   endtask
 endclass
 
-// Two descriptor ports take descriptors for tags bound to other engines in one cycle, at
+// Two descriptor ports offer, in one cycle, descriptors for tags bound to other engines, at
 // command severity for PROTO_BIND.
 class sqs_test_bind_pair extends sqs_test_desc_check;
   function new(string name);
@@ -105,15 +131,15 @@ class sqs_test_bind_pair extends sqs_test_desc_check;
 
   task pair();
     bit done = 1'b0;
-    int since;
-    log_pointer(since);
     for (int attempt = 0; attempt < 20 && !done; attempt++) begin
       sqs_cmd on_first[$];
       sqs_cmd on_second[$];
       sqs_cmd victims[2];
       longint first[$];
       longint second[$];
+      int since;
       longint mark = cycle();
+      log_pointer(since);
       for (int cycles = 0; cycles < 20000 && (on_first.size() == 0 || on_second.size() == 0); cycles++) begin
         env.wait_cycles(1);
         running(0, on_first);
@@ -136,25 +162,51 @@ class sqs_test_bind_pair extends sqs_test_desc_check;
         desc_cycles(1, victims[0].tag, victims[0].gen, mark, first);
         desc_cycles(0, victims[1].tag, victims[1].gen, mark, second);
       end
-      if (first.size() == 0 || second.size() == 0 || first[0] != second[0]) begin
-        $display("PROTO_BIND attempt %0d: descriptors taken %0d and %0d times (%s)", attempt, first.size(),
-                 second.size(), (first.size() > 0 && second.size() > 0) ? $sformatf("cycles %0d and %0d", first[0], second[0]) : "-");
+      if (first.size() > 0 && second.size() > 0) begin
+        longint early = (first[0] < second[0]) ? first[0] : second[0];
+        done = history[early].desc_valid[1] && history[early].desc_valid[0]
+            && history[early].desc_tag[1] == victims[0].tag && history[early].desc_tag[0] == victims[1].tag;
+      end
+      if (!done) begin
+        $display("PROTO_BIND attempt %0d: the two descriptors were not offered in one cycle", attempt);
         env.wait_cycles(300);
         after_miss(EV_PROTO_BIND);
         continue;
       end
-      done = 1'b1;
-      $display("PROTO_BIND: tags %0d and %0d taken on ports 1 and 0 in cycle %0d", victims[0].tag,
-               victims[1].tag, first[0]);
-      wait_samples(first[0] + 5);
-      expect_low(1'b0, first[0] + 2, first[0] + 4, "two PROTO_BIND descriptors in one cycle");
-      env.wait_cycles(300);
-      judge_pair(victims, first[0], since);
+      $display("PROTO_BIND: tags %0d and %0d offered together on ports 1 and 0, taken in cycles %0d and %0d",
+               victims[0].tag, victims[1].tag, first[0], second[0]);
+      judge_pair(victims, first[0], second[0], since);
     end
-    check(done, "no two PROTO_BIND descriptors were taken in one cycle");
+    check(done, "no two descriptor ports offered PROTO_BIND descriptors in one cycle");
   endtask
 
-  virtual task judge_pair(sqs_cmd victims[2], longint taken, int since);
+  // The main lane takes the two descriptors in different cycles. The second one, taken right
+  // after the first before the hold starts, finds the register full.
+  task judge_pair(sqs_cmd victims[2], longint first, longint second, int since);
+    longint early = (first < second) ? first : second;
+    longint late = (first < second) ? second : first;
+    check(late != early, $sformatf("two descriptors taken in cycle %0d", early));
+    wait_samples(early + 5);
+    expect_low(1'b0, early + 2, early + 4, "first of two PROTO_BIND descriptors");
+    if (late == early + 1) begin
+      log_entry_t entry;
+      bit ok;
+      wait_cfs(200);
+      check(cfs_seen > late + 3 && cfs_seen <= late + 3 + 8, $sformatf(
+            "CSTS.CFS rose %0d cycles after the second descriptor, LOST_ACTION is due in the third and CSTS.CFS within 8 after it",
+            cfs_seen - late));
+      find_entry(since, EV_LOST_ACTION, -1, entry, ok);
+      check(ok, "no LOST_ACTION entry in the log");
+      expect_fatal_state("LOST_ACTION");
+      after_miss(EV_PROTO_BIND);
+    end else begin
+      env.wait_cycles(300);
+      check(cfs_seen < 0, "CSTS.CFS rose after two PROTO_BIND descriptors not taken back to back");
+      foreach (victims[i]) begin
+        check(released_with(victims[i].tag, victims[i].gen, CAUSE_DATA_ERR, early), $sformatf(
+              "PROTO_BIND: tag %0d not released with cause DATA_ERR", victims[i].tag));
+      end
+    end
   endtask
 
   virtual task body();
@@ -239,24 +291,33 @@ class sqs_test_burst_edge extends sqs_test_done_busy;
     inject_desc(victim, d, 0);
     watched_engine = d;
     watched_tag = victim.tag;
+    tap_start.delete();
+    tap_end.delete();
 
-    // the first report queued first, the second burst held at the handshake
+    // The first report is queued first and the second burst held at its handshake. The
+    // ready knobs act one edge late, so a burst of another ID ahead of it gets a ready pulse
+    // of exactly one cycle.
     for (int cycles = 0; cycles < 5000 && !lined_up; cycles++) begin
       int k;
       bit waiting;
+      bit ready_now;
+      bit other;
       env.wait_cycles(1);
       #0.01;
       k = report_index(d, victim.tag, victim.gen);
       if (at_end) begin
-        if (k >= 0) cfg.rready_pct = 0;
+        ready_now = vif.i_tap_rready[e];
         waiting = vif.i_tap_rvalid[e] && vif.i_tap_rlast[e] && vif.i_tap_rid[e] == victim.tag
             && probe.tag_open[victim.tag] == 1;
-        if (k >= 0 && !waiting && vif.i_tap_rvalid[e]) cfg.rready_pct = 100;
+        other = vif.i_tap_rvalid[e] && !waiting;
+        if (k >= 0) cfg.rready_pct = (other && !ready_now) ? 100 : 0;
       end else begin
+        ready_now = vif.i_tap_arready[e];
         waiting = vif.i_tap_arvalid[e] && vif.i_tap_arid[e] == victim.tag && probe.tag_open[victim.tag] == 0;
-        cfg.arready_pct = (vif.i_tap_arvalid[e] && !waiting) ? 100 : 0;
+        other = vif.i_tap_arvalid[e] && vif.i_tap_arid[e] != victim.tag;
+        cfg.arready_pct = (other && !ready_now) ? 100 : 0;
       end
-      if (k >= 0 && waiting) begin
+      if (k >= 0 && waiting && !ready_now) begin
         edone_t entry = env.engines[d].reports[k];
         env.engines[d].reports.delete(k);
         env.engines[d].reports.push_front(entry);
@@ -292,8 +353,7 @@ class sqs_test_burst_edge extends sqs_test_done_busy;
       log_pointer(since);
       attempt(at_end, done, taken, victim, d);
       if (!done) begin
-        $display("%s: attempt %0d on port %0d, report taken in cycle %0d, tap handshakes %p %p", what, tries, d,
-                 taken, tap_start, tap_end);
+        $display("%s: attempt %0d on port %0d missed, report taken in cycle %0d", what, tries, d, taken);
         env.wait_cycles(300);
         continue;
       end
@@ -305,7 +365,16 @@ class sqs_test_burst_edge extends sqs_test_done_busy;
     check(done, $sformatf("no done report was taken %s", what));
   endtask
 
-  virtual task judge_edge(bit at_end, sqs_cmd victim, int d, longint taken, int since);
+  // a burst that starts or ends in the edge of the report is not open in its cycle
+  task judge_edge(bit at_end, sqs_cmd victim, int d, longint taken, int since);
+    log_entry_t entry;
+    bit ok;
+    string what = at_end ? "in the edge its burst ended" : "in the edge its burst started";
+    find_entry(since, EV_PROTO_DONE, victim.tag, entry, ok);
+    check(!ok, $sformatf("PROTO_DONE logged for the report of tag %0d taken %s", victim.tag, what));
+    check(!released_with(victim.tag, victim.gen, CAUSE_DATA_ERR, taken), $sformatf(
+          "tag %0d released with cause DATA_ERR after its report was taken %s", victim.tag, what));
+    check(cfs_seen < 0, $sformatf("CSTS.CFS rose after a report taken %s", what));
   endtask
 
   virtual task body();

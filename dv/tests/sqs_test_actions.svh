@@ -428,7 +428,7 @@ class sqs_test_desc_check extends sqs_test_abort_base;
     last = (next < 0) ? -1 : taken_at(1'b0, port, next + 1);
     $display("PROTO_BIND on port %0d: taken in cycle %0d, the two after it in T+%0d and T+%0d", port,
              taken[0], next - taken[0], last - taken[0]);
-    if (idle(taken[0] - IDLE_BEFORE, taken[0] + 5) && alone(1'b0, port, taken[0] + 1, taken[0] + 5)) begin
+    if (idle(taken[0] - IDLE_BEFORE, taken[0] + 4) && alone(1'b0, port, taken[0] + 1, taken[0] + 5)) begin
       exact = 1'b1;
       if (judge_end) check(next == taken[0] + 1 && last == taken[0] + 5, $sformatf(
             "PROTO_BIND with every output idle: the next descriptors taken in T+%0d and T+%0d, T+1 and T+5 expected (valid, ready:%s)",
@@ -543,7 +543,7 @@ class sqs_test_hold_end extends sqs_test_desc_check;
         first = taken_at(1'b1, d, mark);
         second = (first < 0) ? -1 : taken_at(1'b1, d, first + 1);
         $display("quiet reports on engine %0d: taken in cycles %0d and %0d", d, first, second);
-        if (first >= 0 && second >= 0 && history[first].edone_err[d] && idle(first - IDLE_BEFORE, first + 3)
+        if (first >= 0 && second >= 0 && history[first].edone_err[d] && idle(first - IDLE_BEFORE, first + 2)
             && alone(1'b1, d, first + 1, first + 3)) begin
           exact = 1'b1;
           check(second == first + 3, $sformatf(
