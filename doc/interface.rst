@@ -972,9 +972,9 @@ T-1 and whose last beat is in T+1 does.
 Requests on two ports are never taken in the same cycle, because the main
 lane takes at most one descriptor, done report or completion request per
 cycle. Of two descriptors (or two done reports) waiting on different ports,
-the one the round robin picks is taken in cycle T and the other in T+1 at the
-earliest, and the second is then treated as a request taken in the cycle right
-after the first, as described next.
+the one the round robin picks is taken first, in cycle T, and the other in
+T+1 at the earliest. When it is taken in T+1, the cases of a request taken in
+the cycle right after another, given next, apply to it.
 
 An event for the tag and generation already pending merges with it. An event
 for another tag or generation that finds its source's abort pending is
