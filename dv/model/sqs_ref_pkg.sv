@@ -895,7 +895,6 @@ package sqs_ref_pkg;
     int id_open[NUM_ENG][int];
     longint id_opened[NUM_ENG][int];
     int id_fresh[NUM_ENG][int];
-    longint id_closed[NUM_ENG][int];
 
     // queue manager ports
     logic [NUM_Q-1:0] contain_mask;
@@ -1056,7 +1055,6 @@ package sqs_ref_pkg;
         id_open[e].delete();
         id_opened[e].delete();
         id_fresh[e].delete();
-        id_closed[e].delete();
       end
       contain_mask = '0;
       hw_held = 0;
@@ -3283,10 +3281,7 @@ package sqs_ref_pkg;
       if (outstanding[e] > 0) outstanding[e]--;
       if (id_open[e].exists(id)) begin
         id_open[e][id]--;
-        if (id_open[e][id] <= 0) begin
-          id_open[e].delete(id);
-          id_closed[e][id] = now;
-        end
+        if (id_open[e][id] <= 0) id_open[e].delete(id);
       end
     endfunction
 
