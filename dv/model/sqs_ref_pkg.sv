@@ -2392,6 +2392,7 @@ package sqs_ref_pkg;
         else last_bind_abort = a;
       end
       if (!definite) return;
+      if (kept) early_leave.push_back(a);
       for (int d = 0; d < NUM_DE; d++) begin
         if (source == SOURCE_DONE_BUSY) add_hold(done_hold[d], now + from, kept ? a.reach + 1 : a.reach);
         else add_hold(desc_hold[d], now + from, kept ? a.reach + 1 : a.reach);
@@ -2415,30 +2416,38 @@ package sqs_ref_pkg;
       end
     endfunction
 
-    // The abort of an error report leaves its register in the cycle after it arrives when the
-    // cancel, release and completion outputs were idle long enough before the report and stay
-    // idle, with no other abort arriving, so a report offered two cycles after the hold began
-    // is taken. Ready follows the main lane's choice, so only a report that meets no other
-    // request, walk or busy done output is judged.
+    // An abort leaves its register in the cycle after it arrives when the cancel, release and
+    // completion outputs were idle long enough before its request and stay idle, with no other
+    // abort arriving, so a request offered in the cycle after that is taken. Ready follows the
+    // main lane's choice, so only a request that meets no other request, walk or busy engine
+    // output is judged.
     function void check_early_leave(sqs_ref_levels_t lv);
       for (int i = early_leave.size() - 1; i >= 0; i--) begin
         sqs_ref_pend_t a = early_leave[i];
         bit alone = 1;
-        if (now < a.taken + 3) continue;
+        if (now < a.reach + 2) continue;
         early_leave.delete(i);
-        if (now > a.taken + 3) continue;
+        if (now > a.reach + 2) continue;
         if (outputs_busy_at >= a.taken - IDLE_BEFORE_ABORT) continue;
         foreach (abort_reach[j])
         if ((abort_reach[j].taken != a.taken || abort_reach[j].source != a.source ||
              abort_reach[j].port != a.port) && abort_reach[j].reach >= a.taken - IDLE_BEFORE_ABORT &&
-            abort_reach[j].reach <= a.taken + 2)
+            abort_reach[j].reach <= a.reach + 1)
           alone = 0;
         if (!alone || silent || seq_on || shn_silent || fatal_maybe || fatal_definite || fatal_seen) continue;
-        if (!judged_alone(a.port, lv)) continue;
-        early_leaves_seen++;
-        if (!lv.edone_ready[a.port])
-          error($sformatf("done port %0d not ready 3 cycles after the error report of cycle %0d, whose abort had every output idle",
-                          a.port, a.taken));
+        for (int d = 0; d < NUM_DE; d++) begin
+          bit ready;
+          if (a.source == SOURCE_DONE_ERR && d != a.port) continue;
+          if (a.source == SOURCE_DESC_CHECK ? !desc_alone(d, lv) : !judged_alone(d, lv)) continue;
+          ready = (a.source == SOURCE_DESC_CHECK) ? lv.desc_ready[d] : lv.edone_ready[d];
+          early_leaves_seen++;
+          if (!ready)
+            error($sformatf("%s port %0d not ready in T+%0d after the %s of cycle %0d, whose abort had every output idle",
+                            (a.source == SOURCE_DESC_CHECK) ? "descriptor" : "done", d, now - a.taken,
+                            (a.source == SOURCE_DONE_ERR) ? "error report" :
+                            (a.source == SOURCE_DONE_BUSY) ? "PROTO_DONE report" : "PROTO_BIND descriptor",
+                            a.taken));
+        end
       end
       while (abort_reach.size() > 0 && abort_reach[0].reach < now - 4 * IDLE_BEFORE_ABORT)
         void'(abort_reach.pop_front());
@@ -2452,6 +2461,14 @@ package sqs_ref_pkg;
       if (lv.qsc_req[port+1] || lv.erst_req[port+1] || lv.done_valid[port]) return 0;
       if (!lv.edone_valid[port] || (lv.edone_valid & ~(1 << port)) != 0 || lv.desc_valid != 0 ||
           lv.cpl_valid || dooms.size() != 0)
+        return 0;
+      return 1;
+    endfunction
+
+    function bit desc_alone(int port, sqs_ref_levels_t lv);
+      if (silent || seq_on || shn_silent || fatal_maybe || fatal_definite || fatal_seen) return 0;
+      if (lv.qsc_req[port+1] || lv.erst_req[port+1] || lv.edesc_valid[port]) return 0;
+      if (lv.desc_valid != (1 << port) || lv.edone_valid != 0 || lv.cpl_valid || dooms.size() != 0)
         return 0;
       return 1;
     endfunction
