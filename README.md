@@ -121,10 +121,11 @@ another, and resets one VF while the others run. It moves no data.
 - Containment: a CQ post or MSI-X error of a VF makes that VF fatal instead of
   the whole controller.
 
-The block is tested at the system level with the real Squaresail-ERU
-(`dv/vqm`, [dv/vqm/README.rst](dv/vqm/README.rst)) and has unit tests of its
-scheduler, function and command units. Its line and branch coverage, formal
-proofs and layout are not yet done.
+The block is tested at the system level with the real Squaresail-ERU and its
+reference model (`dv/vqm`, [dv/vqm/README.rst](dv/vqm/README.rst)), and every
+unit has a unit test with a reference model of its own. Its tests also run in
+Verilator under `make coverage`. Formal proofs and layout of the block are not
+yet done.
 
 ## Use
 
@@ -144,9 +145,10 @@ make pnr       # layout, timing and equivalence of each unit (syn/README.rst)
 
 `make test SEED=7 NUM_TAGS=64` repeats a random run exactly, and `make test
 TEST=name` runs one test. The tools that run each step, and their versions, are
-listed in [tools/README.rst](tools/README.rst). CI runs `.ci/run`, which calls
-`make lint elab test coverage mutants` with `make formal` running beside them.
-Synthesis, the gate-level runs and layout run outside CI.
+listed in [tools/README.rst](tools/README.rst). CI runs `.ci/run`, which runs
+`make coverage test mutants lint elab` at once under one make jobserver sized
+to the cores, with `make formal` beside them on two slots. Synthesis, the
+gate-level runs and layout run outside CI.
 
 ## Tests
 
@@ -165,10 +167,10 @@ test, and 64 tags with 1 queue and 1 engine per direction in random, reset and
 engine-reset tests. Lint and elaboration cover six size sets of
 Squaresail-ERU and the three shipped sizes of `sqs_vqm` (1024/64/15, 64/1/1
 and 4096/128/63 as tags/queues/VFs). The tests of `sqs_vqm` are the unit tests
-of its scheduler, function and command units (`dv/unit`) and the system tests
-`vqm_*` with the real Squaresail-ERU, its neighbor models and a reference
-model of the queue manager (`dv/vqm`), at 15 VFs and, in a random and a smoke
-test, at 1 and 63 VFs. Every test of Squaresail-ERU also runs in Verilator
+of its seven units (`dv/unit`), most at 1, 15 and 63 VFs, and the system tests
+`vqm_*` with the real Squaresail-ERU, its neighbor models, its reference model
+and a reference model of the queue manager (`dv/vqm`), at 15 VFs and, in a
+random and a smoke test, at 1 and 63 VFs. Every test also runs in Verilator
 under `make coverage`, with the same seeds and checks.
 
 The tests that measure the targets of the requirements are in the list too.
@@ -303,9 +305,8 @@ one-line faults, to a copy of the tree
 ([dv/mutants/README.rst](dv/mutants/README.rst)). Of the 30 rows of
 Squaresail-ERU, 24 are caught by their tests, 5 are proved equivalent to the
 design with eqy and 1 is waived with its reason. Of the 30 rows of `sqs_vqm`,
-14 are caught by the unit tests of its scheduler, function and command units,
-1 is proved equivalent and 1 is waived, and the 14 rows of `sqs_vqm_host`,
-`_map`, `_cpl` and `_csr` wait as pending (see the known issues).
+26 are caught by the unit tests of its units, 3 are proved equivalent and 1 is
+waived with its reason.
 
 A whole CI run (`.ci/run` on a clean clone of this release, 8 cores, with
 other work on the machine in its first minutes) took 55 minutes: `make test`
@@ -336,63 +337,56 @@ layout figures above are of the earlier RTL).
 
 ## Known issues
 
-- The specification leaves open whether the second of two error reports of one
-  engine loses its action while a cancel, release or completion output is
-  busy, because the room in those outputs is not seen at the ports. The tests
-  accept either outcome in the 9 cycles in which its fatal event is due.
-- After 17 tap events within 64 cycles the reference model accepts a
-  controller-fatal event until the next controller reset. No rule of the
-  specification calls for it, and the error tests pass at seed 1 without it.
 - The fatal fence latency is measured with one error at a time, at the default
   sizes only, and the table's insert and unlink rate on one queue with every
   output ready.
+- While the cancel, release or completion outputs are busy, the cycle in
+  which a done or descriptor port held for a pending abort is ready again
+  depends on room in those outputs, which is not seen at the ports. The
+  specification gives its earliest cycle, exact when the outputs are idle, and
+  a latest bound. The reference model checks the bound after error reports
+  only, not after PROTO_DONE or PROTO_BIND aborts.
+- The specification does not say whether a descriptor for a tag whose records
+  are bound to several engines raises PROTO_BIND. The reference model predicts
+  no hold for it and accepts a controller-fatal event.
+- One point of `sqs_tdn` (a queue fault whose pending bit was cleared before
+  its decision) is taken as unreachable by reading the RTL, with no proof.
+  The points not reached are listed in [doc/coverage.rst](doc/coverage.rst).
+- Layout of Squaresail-ERU was not rerun on the RTL of this release, which
+  adds the queue manager ports and the port holds of pending aborts. Its
+  layout figures are of release 1.0.
 - `sqs_vqm` meets 533 MHz at its three shipped sizes only by the layout
-  repair estimate of synthesis (6 to 32 ps). Its netlist as written misses by
-  342 ps at 1024/64/15, 260 ps at 64/1/1 and 354 ps at 4096/128/63, worst at
-  the shutdown timers of `sqs_vqm_fn` and the 32-bit counters of
-  `sqs_vqm_csr` (`make synth SYNTH_TOP=sqs_vqm ...`, syn/README.rst).
-- A new function minimum reaches the scheduler's free pool two cycles after
-  it is written. Minimums change only while their function is quiet, but a
-  grant to another function in those two cycles may use slots just reserved.
+  repair estimate of synthesis (7, 0 and 8 ps). Its netlist as written misses
+  by 199 ps at 1024/64/15, 133 ps at 64/1/1 and 393 ps at 4096/128/63, worst
+  at the admin context pick of `sqs_vqm_fn` at 4096/128/63
+  (`make synth SYNTH_TOP=sqs_vqm ...`, syn/README.rst).
 - After a queue clear the scheduler clamps at zero the counts that returns and
   releases of older grants would take below it. Its assertions on count wraps
   are relaxed from the clear until the next grant.
-- CI takes 55 minutes on 8 cores (one run of `.ci/run`), beyond the half hour
-  aimed at, now that the tests of `sqs_vqm` are in the list. `make coverage`
-  takes most of it. A machine with 2 cores will take several times as long.
-- Six points of the RTL were not reached in the measured `make coverage` run.
-  One is reached by `eru_qctl_wait`, added since, one cannot be reached, and
-  the others wait for tests. They are listed with their reasons in
-  [doc/coverage.rst](doc/coverage.rst).
-- The specification does not say what a controller-fatal event does that is
-  taken in the cycle a CC write sets EN in DISABLED. The block stays FATAL and
-  never sets CSTS.RDY, and the reference model expects the controller to be
-  enabled, so no test times a fatal event against the enabling write.
-- The cover bin of a controller-fatal event during an ABORT walk
-  (`cg_reset_work.x_source_work.fatal_x_abort`) is no longer hit at seed 1:
-  `eru_reset_matrix_fatal` fires its fatal event a fixed 10 cycles after the
-  ABORT is pushed, which no longer falls inside the walk. The bin is waived in
-  dv/cov/excluded_bins.txt until the test waits for the walk itself.
-- The unit tests of `sqs_vqm_fn` and `sqs_vqm_cmd` run at the default sizes
-  only. `sqs_vqm_host`, `sqs_vqm_map`, `sqs_vqm_csr` and `sqs_vqm_cpl` have
-  no unit test; the doorbell path, the function table writes and the
-  registers of `sqs_vqm` are simulated only by the system tests `vqm_*`.
-- In `sqs_vqm`, the FN_FATAL interrupt and counter miss a VF whose fatal
-  teardown is ended by the queue clear of a controller reset. The VF still
-  ends in FAILED.
-- The system testbench of the queue manager does not run the reference model
-  of Squaresail-ERU, although that model now predicts the hardware command
-  port in the tests of Squaresail-ERU.
-- The random system test of the queue manager enables at most 6 VFs, also at
-  NUM_VF 63.
-- The specification of `sqs_vqm` states the late limits of the scheduler
-  ("up to three cycles late") without the cycle they are counted from, and
-  does not say in which cycle the SQ head of a completion is read. The model
-  accepts a window of a few cycles there.
-- The tests of `sqs_vqm` are not yet run in Verilator by `make coverage`, and
-  its line and branch coverage is not measured. One Verilator build of the
-  system testbench takes about 20 minutes on this machine.
+- The specification of `sqs_vqm` does not state the cycles from a function
+  event on `i_fevt` to the first cycle of the VF's teardown. The reference
+  model allows three cycles, and a registered admin context pick that makes
+  it four was left out of the RTL for that reason.
+- The reference model of the queue manager lets a VF's CSTS levels and
+  FN_STATUS trail its state by 24 cycles plus one per function, because the
+  specification gives only the earliest cycle in which a teardown with nothing
+  to delete ends.
+- The reference model of the queue manager counts FN_FATAL for a fatal event
+  taken in SHN_DONE or FAILED when a later teardown ends in FAILED, which the
+  specification does not. No test reaches the case.
+- `sqs_vqm_host` keeps the head or tail written by a doorbell checked in the
+  cycle before a create of the same queue. The queue table never creates a
+  queue that was live in the cycle before, so the block does not reach it.
+- Above 15 VFs the random system test runs mostly commands without data, SQs
+  of at most 16 entries and a SHN_TIMEOUT of 6,000 cycles, because the data
+  engines cannot keep up with 64 hosts. At NUM_VF 63 each function has one I/O
+  queue, and not every VF is reset in one run.
+- The unit tests of `sqs_vqm_cpl` and `sqs_vqm_csr` check the posted tails,
+  the CPL_DROP count, the interrupt output, the shutdown timeout and the
+  counters after quiet cycles only, so a lag of one cycle there is not seen.
+  No test reaches the saturation of a 32-bit counter. The unit tests of
+  `sqs_vqm_fn` and `sqs_vqm_cmd` run at the default sizes only.
+- The equivalence proofs of mutant m50 start from registers at 0 with
+  undefined bits tied to 0, which is weaker than the other proofs, because a
+  proof from an unknown state had not ended after 10 minutes at 15 VFs.
 - `sqs_vqm` has no formal proofs yet, and no layout.
-- The mutant rows of `sqs_vqm_host`, `sqs_vqm_map`, `sqs_vqm_cpl` and
-  `sqs_vqm_csr` (m48 to m61) are pending: five of them survive their system
-  tests and these units have no unit test yet (dv/mutants/README.rst).
