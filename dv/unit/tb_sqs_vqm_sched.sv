@@ -418,19 +418,25 @@ module tb_sqs_vqm_sched;
   task automatic set_ranges();
     int per;
     int base;
+    logic [NUM_FN-1:0][PQ_W-1:0] base_next;
+    logic [NUM_FN-1:0][PQ_CNT_W-1:0] count_next;
+    logic [NUM_PQ-1:0][FN_W-1:0] owner_next;
     per  = NUM_PQ / NUM_FN;
     base = 0;
     for (int f = 0; f < NUM_FN; f++) begin
       int count;
       count = (f == 0) ? per + NUM_PQ % NUM_FN : per;
-      fn_base[f]  <= PQ_W'(base);
-      fn_count[f] <= PQ_CNT_W'(count);
+      base_next[f]  = PQ_W'(base);
+      count_next[f] = PQ_CNT_W'(count);
       for (int pq = base; pq < base + count; pq++) begin
-        pq_owner[pq] <= FN_W'(f);
-        pq_owned[pq] <= 1'b1;
+        owner_next[pq] = FN_W'(f);
       end
       base += count;
     end
+    fn_base  <= base_next;
+    fn_count <= count_next;
+    pq_owner <= owner_next;
+    pq_owned <= '1;
   endtask
 
   function automatic int random_cq(input int pq);
@@ -465,6 +471,19 @@ module tb_sqs_vqm_sched;
 
   // host, fetch engine and completion unit, one cycle of stimulus
   task automatic drive_cycle();
+    logic [NUM_PQ-1:0][PTR_W-1:0] tail_next;
+    logic [NUM_PQ-1:0] live_next;
+    logic [NUM_PQ-1:0] dying_next;
+    logic [NUM_PQ-1:0][QSIZE_W-1:0] size_next;
+    logic [NUM_PQ-1:0][PQ_W-1:0] cq_next;
+    logic [NUM_FN-1:0] grant_ok_next;
+    tail_next = sq_tail;
+    live_next = sq_live;
+    dying_next = sq_dying;
+    size_next = sq_size;
+    cq_next = sq_cq;
+    grant_ok_next = fn_grant_ok;
+
     // fetch returns after the inserts of their grant
     if (fret_valid && fret_ready) begin
       void'(returning.pop_front());
@@ -546,7 +565,7 @@ module tb_sqs_vqm_sched;
         used = (tail - consumed[0][pq] + size) % size;
         if (used < size - 1) begin
           tail = (tail + $urandom_range(1, size - 1 - used)) % size;
-          sq_tail[pq] <= PTR_W'(tail);
+          tail_next[pq] = PTR_W'(tail);
         end
       end
     end
@@ -555,7 +574,7 @@ module tb_sqs_vqm_sched;
     fetch_ready <= $urandom_range(0, 99) < ready_pct;
     for (int f = 0; f < NUM_FN; f++) begin
       if ($urandom_range(0, 999) < toggle_per_mille) begin
-        fn_grant_ok[f] <= !fn_grant_ok[f];
+        grant_ok_next[f] = !fn_grant_ok[f];
       end
     end
     if ($urandom_range(0, 999) < fence_per_mille) begin
@@ -569,25 +588,32 @@ module tb_sqs_vqm_sched;
     for (int pq = 0; pq < NUM_PQ; pq++) begin
       if (sq_dying[pq]) begin
         if (sq_outstanding[pq] == 0 && delete_wait[pq] > 4) begin
-          sq_dying[pq] <= 1'b0;
-          sq_live[pq]  <= 1'b0;
+          dying_next[pq] = 1'b0;
+          live_next[pq]  = 1'b0;
           delete_wait[pq] = 0;
         end else begin
           delete_wait[pq]++;
         end
       end else if (!sq_live[pq] && $urandom_range(0, 99) < 5 && !sq_create_valid) begin
-        sq_size[pq] <= QSIZE_W'($urandom_range(1, 63));
-        sq_cq[pq] <= PQ_W'(random_cq(pq));
-        sq_tail[pq] <= '0;
-        sq_live[pq] <= 1'b1;
+        size_next[pq] = QSIZE_W'($urandom_range(1, 63));
+        cq_next[pq] = PQ_W'(random_cq(pq));
+        tail_next[pq] = '0;
+        live_next[pq] = 1'b1;
         sq_create_valid <= 1'b1;
         sq_create_pq <= PQ_W'(pq);
         break;
       end else if (sq_live[pq] && $urandom_range(0, 999) < delete_per_mille) begin
-        sq_dying[pq] <= 1'b1;
+        dying_next[pq] = 1'b1;
         delete_wait[pq] = 0;
       end
     end
+
+    sq_tail <= tail_next;
+    sq_live <= live_next;
+    sq_dying <= dying_next;
+    sq_size <= size_next;
+    sq_cq <= cq_next;
+    fn_grant_ok <= grant_ok_next;
   endtask
 
   // stop granting, let everything return, then clear every count
@@ -618,9 +644,9 @@ module tb_sqs_vqm_sched;
     for (int pq = 0; pq < NUM_PQ; pq++) begin
       cq_posted[pq] = 0;
       sq_outstanding[pq] = 0;
-      sq_live[pq]  <= 1'b0;
-      sq_dying[pq] <= 1'b0;
     end
+    sq_live  <= '0;
+    sq_dying <= '0;
     @(posedge clk);
     cycle++;
     q_clear <= 1'b0;
@@ -647,10 +673,8 @@ module tb_sqs_vqm_sched;
     @(posedge clk);
     cycle++;
     q_clear <= 1'b0;
-    for (int pq = 0; pq < NUM_PQ; pq++) begin
-      sq_live[pq]  <= 1'b0;
-      sq_dying[pq] <= 1'b0;
-    end
+    sq_live <= '0;
+    sq_dying <= '0;
     repeat (4) @(posedge clk);
     cycle += 4;
 
@@ -709,15 +733,21 @@ module tb_sqs_vqm_sched;
     set_ranges();
     begin
       int reserve;
+      logic [NUM_FN-1:0][SLOT_W-1:0] min_next;
+      logic [NUM_FN-1:0][SLOT_W-1:0] cap_next;
+      logic [NUM_FN-1:0][WEIGHT_W-1:0] weight_next;
       reserve = NUM_TAGS / 2;
       for (int f = 0; f < NUM_FN; f++) begin
         int min;
         min = $urandom_range(0, reserve / NUM_FN);
-        fn_min[f] <= SLOT_W'(min);
-        fn_cap[f] <= SLOT_W'(min + $urandom_range(1, NUM_TAGS / 4 + 8 - min));
-        fn_weight[f] <= WEIGHT_W'($urandom_range(1, 255));
-        fn_grant_ok[f] <= 1'b1;
+        min_next[f] = SLOT_W'(min);
+        cap_next[f] = SLOT_W'(min + $urandom_range(1, NUM_TAGS / 4 + 8 - min));
+        weight_next[f] = WEIGHT_W'($urandom_range(1, 255));
       end
+      fn_min <= min_next;
+      fn_cap <= cap_next;
+      fn_weight <= weight_next;
+      fn_grant_ok <= '1;
     end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -738,12 +768,10 @@ module tb_sqs_vqm_sched;
     fence_per_mille = 0;
     delete_per_mille = 0;
     gfence <= 1'b0;
-    for (int f = 0; f < NUM_FN; f++) begin
-      fn_min[f] <= '0;
-      fn_cap[f] <= SLOT_W'(NUM_TAGS);
-      fn_weight[f] <= WEIGHT_W'(1);
-      fn_grant_ok[f] <= 1'b1;
-    end
+    fn_min <= '0;
+    fn_cap <= {NUM_FN{SLOT_W'(NUM_TAGS)}};
+    fn_weight <= {NUM_FN{WEIGHT_W'(1)}};
+    fn_grant_ok <= '1;
     create_queues(512, 1023, 1000, 4000);
     run_cycles(200);
     rate_grants = grants;
@@ -786,9 +814,13 @@ module tb_sqs_vqm_sched;
     adv_pct = 100;
     gfence <= 1'b0;
     total_weight = 0;
-    for (int f = 0; f < NUM_FN; f++) begin
-      fn_weight[f] <= WEIGHT_W'(1 << (f % 4));
-      total_weight += 1 << (f % 4);
+    begin
+      logic [NUM_FN-1:0][WEIGHT_W-1:0] weight_next;
+      for (int f = 0; f < NUM_FN; f++) begin
+        weight_next[f] = WEIGHT_W'(1 << (f % 4));
+        total_weight += 1 << (f % 4);
+      end
+      fn_weight <= weight_next;
     end
     create_queues(512, 1023, 4000, 4000);
     run_cycles(SHARE_WARMUP);
