@@ -8,6 +8,7 @@ module tb_sqs_vqm_sched;
   localparam int SHARE_CYCLES = (NUM_FN > 16) ? 5000 * NUM_FN : 40000;
   localparam real SHARE_TOLERANCE = 0.05;
   localparam real RATE_MIN = 0.95;
+  localparam int STARVE_MAX = 16;
 
   typedef enum int {
     PHASE_RANDOM,
@@ -171,6 +172,7 @@ module tb_sqs_vqm_sched;
   int errors = 0;
   int grants = 0;
   int grant_commands = 0;
+  int starved = 0;
   int fn_commands[NUM_FN];
   int sq_outstanding[NUM_PQ];
   int cq_posted[NUM_PQ];
@@ -295,6 +297,22 @@ module tb_sqs_vqm_sched;
     end
   endfunction
 
+  // an sq the model would grant now
+  function automatic bit grantable();
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      int fn;
+      int cq;
+      fn = owner_of(pq);
+      cq = int'(sq_cq[pq]);
+      if (sq_live[pq] && !sq_dying[pq] && fn_grant_ok[fn] && !gfence
+          && int'(sq_tail[pq]) != fetch_head[0][pq] && int'(cq_size[cq]) > cq_used[0][cq]
+          && free_slots(fn) > 0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // every grant against the limits of the state it was sized on
   task automatic check_grant();
     int pq;
@@ -361,6 +379,15 @@ module tb_sqs_vqm_sched;
       apply_events(0, events_now);
       if (events_now.ret) begin
         sq_outstanding[events_now.ret_pq]--;
+      end
+
+      // no long idle stretch while an sq can be granted
+      if (phase != PHASE_RANDOM || fetch_valid || !grantable()) begin
+        starved = 0;
+      end else begin
+        starved++;
+        check(starved != STARVE_MAX + 1, $sformatf(
+              "no grant for %0d cycles with an SQ that can be granted", starved));
       end
 
       // counts two cycles behind the ports, grants one cycle behind the offer
@@ -755,7 +782,7 @@ module tb_sqs_vqm_sched;
     create_queues(1, 63, 1, 40);
     run_cycles(RANDOM_CYCLES);
     $display("random: %0d grants, %0d commands", grants, grant_commands);
-    check(grants > RANDOM_CYCLES / 20, "too few grants in the random phase");
+    check(grants > 0, "no grant in the random phase");
     drain_and_clear();
 
     // grant rate: every entry dropped at the fetch, so no limit but the entries binds
