@@ -453,7 +453,7 @@ module tb_sqs_vqm_sched;
     for (int f = 0; f < NUM_FN; f++) begin
       int count;
       count = (f == 0) ? per + NUM_PQ % NUM_FN : per;
-      base_next[f]  = PQ_W'(base);
+      base_next[f] = PQ_W'(base);
       count_next[f] = PQ_CNT_W'(count);
       for (int pq = base; pq < base + count; pq++) begin
         owner_next[pq] = FN_W'(f);
@@ -616,7 +616,7 @@ module tb_sqs_vqm_sched;
       if (sq_dying[pq]) begin
         if (sq_outstanding[pq] == 0 && delete_wait[pq] > 4) begin
           dying_next[pq] = 1'b0;
-          live_next[pq]  = 1'b0;
+          live_next[pq] = 1'b0;
           delete_wait[pq] = 0;
         end else begin
           delete_wait[pq]++;
