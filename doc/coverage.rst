@@ -238,10 +238,13 @@ build of ``tb_vqm`` at 15 VFs is verilated in 22 s. Without
 with a load average of 50 to 70 on the shared machine, both builds ran past
 the limit of 60 minutes per build and failed.
 
-Five tests of the queue manager pass in the simulator and fail in Verilator
-(``vqm_random_b``, ``vqm_random_vf1``, ``vqm_sched``, ``vqm_sched_small`` and
-``vqm_sched_large``, see the README's known issues), so their coverage is missing from the figures
-while they fail.
+The scheduler's unit test once failed in Verilator only, because it set
+elements of one input vector in several writes of a cycle and Verilator kept
+the last. It now builds each vector and assigns it once per cycle.
+``vqm_random_b`` and ``vqm_random_vf1`` are marked ``known_issue_verilator``:
+they failed in Verilator with a CQ head doorbell that the design takes and the
+model drops, two cycles after a VF's shutdown wait ends (see the README's
+known issues), and their coverage is missing from the figures while they fail.
 
 Cover points
 ------------

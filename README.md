@@ -389,4 +389,10 @@ layout figures above are of the earlier RTL).
 - The equivalence proofs of mutant m50 start from registers at 0 with
   undefined bits tied to 0, which is weaker than the other proofs, because a
   proof from an unknown state had not ended after 10 minutes at 15 VFs.
+- In Verilator, `vqm_random_vf1` at seed 5 stops on a CQ head doorbell taken
+  by `sqs_vqm` two cycles after a VF's normal shutdown wait ends, which the
+  reference model drops. The specification does not give the cycle in which
+  that wait ends, so it is open whether the model or the design is wrong.
+  `vqm_random_b` and `vqm_random_vf1` failed so in Verilator at seed 1 on an
+  earlier revision, and are marked `known_issue_verilator` in the test list.
 - `sqs_vqm` has no formal proofs yet, and no layout.
