@@ -225,7 +225,7 @@ The fetch scheduler's unit test measures 1.000 grants per cycle
 (`vqm_sched`).
 
 Synthesis on ASAP7 (slow corner, 1.875 ns), measured by `make synth` at each
-shipped size on the RTL of release 1.0, before the queue manager ports. The
+shipped size on the RTL of this release. The
 slack is the estimate after layout repair; synthesis trades spare time for
 area, so a met clock shows a small slack. Cells, registers and area by unit are in
 [syn/README.rst](syn/README.rst).
@@ -243,11 +243,11 @@ shipped size.
 
 | sizes (tags/queues/engines) | make command | slack | area | cells | registers | macros |
 | --- | --- | --- | --- | --- | --- | --- |
-| 1024/64/4 | `make synth` | 5 ps | 25,061.4 um2 | 145,256 | 31,017 | 22 |
-| 64/1/1 | `make synth NUM_TAGS=64 NUM_IOQ=1 NUM_DMA=1` | 8 ps | 7,945.3 um2 | 54,616 | 16,014 | 0 |
-| 4096/128/8 | `make synth NUM_TAGS=4096 NUM_IOQ=128 NUM_DMA=8` | 19 ps | 76,828.3 um2 | 313,004 | 59,602 | 137 |
-| 64/128/8 | `make synth NUM_TAGS=64 NUM_IOQ=128 NUM_DMA=8` | 32 ps | 28,236.0 um2 | 217,366 | 45,654 | 1 |
-| 4096/1/1 | `make synth NUM_TAGS=4096 NUM_IOQ=1 NUM_DMA=1` | 12 ps | 38,538.0 um2 | 116,917 | 23,780 | 88 |
+| 1024/64/4 | `make synth` | 11 ps | 25,291.6 um2 | 147,977 | 31,384 | 22 |
+| 64/1/1 | `make synth NUM_TAGS=64 NUM_IOQ=1 NUM_DMA=1` | 2 ps | 8,054.1 um2 | 55,537 | 16,196 | 0 |
+| 4096/128/8 | `make synth NUM_TAGS=4096 NUM_IOQ=128 NUM_DMA=8` | 9 ps | 77,097.8 um2 | 313,135 | 60,031 | 137 |
+| 64/128/8 | `make synth NUM_TAGS=64 NUM_IOQ=128 NUM_DMA=8` | 9 ps | 28,438.2 um2 | 215,432 | 46,122 | 1 |
+| 4096/1/1 | `make synth NUM_TAGS=4096 NUM_IOQ=1 NUM_DMA=1` | 29 ps | 38,715.5 um2 | 118,530 | 24,006 | 88 |
 
 `make gls` runs the netlist of `make synth` at 1024/64/4 in the simulator with
 the platform's cell models: the top-level test `traffic` passes with its
