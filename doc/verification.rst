@@ -283,7 +283,7 @@ stream is compared with the LOG_WPTR reads and with the log entry at its index.
 The ``eru_vqm_port_*`` tests drive the ports through the queue manager model of
 the testbench:
 
-================================ =============================================
+================================ ====================================================
 test                             stimulus
 ================================ ====================================================
 ``eru_vqm_port_ops``             each op of the hardware port alone, with every result
