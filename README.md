@@ -250,9 +250,11 @@ shipped size.
 | 4096/1/1 | `make synth NUM_TAGS=4096 NUM_IOQ=1 NUM_DMA=1` | 29 ps | 38,715.5 um2 | 118,530 | 24,006 | 88 |
 
 `make gls` runs the netlist of `make synth` at 1024/64/4 in the simulator with
-the platform's cell models: the top-level test `traffic` passes with its
-scoreboard, and a start from unknown register values leaves reset with every
-control output known.
+the platform's cell models: on the netlist of this release the top-level test
+`traffic` passes with its scoreboard (2,017 completions), and a start from
+unknown register values leaves reset with every control output known. At
+4096/128/8 both passed on the netlist of the RTL before the port holds of
+pending aborts.
 
 Layout (`make pnr`) runs unit by unit under OpenROAD-flow-scripts on ASAP7,
 because the whole block is far past the 40,000 cells that a layout run takes
@@ -331,9 +333,8 @@ Those times are of the test list before the tests of `sqs_vqm` joined it. Not
 run for this release: a layout of the whole block in one piece, layouts of
 `sqs_tag` and `sqs_dmq` at their default sizes, DRC and LVS beyond the
 router's own checks (the PDK has no sign-off deck for ASAP7), gate-level runs
-of the routed netlists, and synthesis, gate-level runs and layout of
-Squaresail-ERU on the RTL with the queue manager ports (the synthesis and
-layout figures above are of the earlier RTL).
+of the routed netlists, and layout of Squaresail-ERU on the RTL of this
+release (the layout figures above are of release 1.0).
 
 ## Known issues
 
