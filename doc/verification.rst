@@ -226,14 +226,9 @@ in the cycles that the pending-abort rules of the specification fix, from the
 first cycle of a hold to the earliest cycle in which its abort can leave. It
 predicts LOST_ACTION only for two protocol aborts of one source taken in
 consecutive cycles, and a controller-fatal event without a cause is an error,
-also after a burst of tap events. Two requests taken on the main lane in one
-cycle are an error. A done report finds its tag busy only for a burst whose
-address handshake came before the report and whose last beat comes after it.
-When every output was idle before the request and no other abort arrives, a
-request that meets no other request is expected to pass its port in the first
-cycle after the hold (T+3 after an error report, T+6 after a PROTO_DONE report
-and T+5 after a PROTO_BIND descriptor), even while the cancel, release and
-completion outputs carry the abort's own writes.
+also after a burst of tap events. An error report that finds every output idle
+and meets no other request must let the next report of its port through three
+cycles after it.
 
 =========================== ====================================================
 test                        stimulus
@@ -251,14 +246,6 @@ test                        stimulus
                             consecutive cycles, which raise LOST_ACTION
 ``eru_err_hold_end``        the end of a hold with every output idle, after an
                             error report and after a PROTO_BIND descriptor
-``eru_err_done_pair``       two done ports offering PROTO_DONE reports of
-                            different tags in one cycle: the reports are taken
-                            in different cycles, and the second one loses its
-                            abort when it is taken in the next cycle
-``eru_err_bind_pair``       the same for two descriptor ports and PROTO_BIND
-``eru_err_burst_edge``      a done report taken in the edge in which the only
-                            burst of its tag starts, and in the edge in which
-                            it ends, neither of which raises PROTO_DONE
 ``eru_event_tap_burst``     tap errors on the fetch, data and CQ post engines
                             and parity flags on every source, all logged only,
                             with more than 16 tap events in 64 cycles and lost

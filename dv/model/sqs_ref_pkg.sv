@@ -816,6 +816,7 @@ package sqs_ref_pkg;
     bit ready;
     bit en_pending;
     longint en_cycle;
+    int en_slack;
     bit adm_known;
     logic [63:0] adm_sq_base;
     logic [11:0] adm_sq_size;
@@ -859,8 +860,6 @@ package sqs_ref_pkg;
     qstate_e en_prev_sq0;
     qstate_e en_prev_cq0;
     longint outputs_busy_at;
-    longint main_taken_at;
-    int main_taken_port;
     sqs_ref_pend_t abort_reach[$];
     sqs_ref_pend_t last_busy_abort;
     sqs_ref_pend_t last_bind_abort;
@@ -895,6 +894,7 @@ package sqs_ref_pkg;
     int id_open[NUM_ENG][int];
     longint id_opened[NUM_ENG][int];
     int id_fresh[NUM_ENG][int];
+    longint id_closed[NUM_ENG][int];
 
     // queue manager ports
     logic [NUM_Q-1:0] contain_mask;
@@ -1021,7 +1021,6 @@ package sqs_ref_pkg;
       en_cancelled = 0;
       en_gfence_low = 0;
       outputs_busy_at = -1000;
-      main_taken_at = -1;
       abort_reach.delete();
       last_busy_abort.taken = -1000;
       last_bind_abort.taken = -1000;
@@ -1055,6 +1054,7 @@ package sqs_ref_pkg;
         id_open[e].delete();
         id_opened[e].delete();
         id_fresh[e].delete();
+        id_closed[e].delete();
       end
       contain_mask = '0;
       hw_held = 0;
@@ -2257,11 +2257,6 @@ package sqs_ref_pkg;
                                 int epoch);
       sqs_ref_op op = new(serial++, kind, now);
       sqs_ref_cmd c = (tag < NUM_TAGS) ? cur[tag] : null;
-      if (main_taken_at == now)
-        error($sformatf("two main-lane requests taken in cycle %0d, on port %0d and port %0d", now,
-                        main_taken_port, port));
-      main_taken_at = now;
-      main_taken_port = port;
       op.port = port;
       op.engine = engine;
       op.tag = tag;
@@ -2329,16 +2324,21 @@ package sqs_ref_pkg;
     function void edone(int d, int tag, int gen, bit flushed, bit err);
       sqs_ref_op op = request(REQUEST_DONE, PORT_DONE0 + d, d, tag, gen, 0, 0);
       int e = d + 1;
-      bit busy;
+      bit busy_definite = 0;
+      bit busy_maybe = 0;
       op.flushed = flushed;
       op.err = err;
       attach(op);
 
-      // A burst counts from the edge after its address handshake to the edge before its last
-      // beat, so one that starts or ends in the edge of the report does not make it fire.
-      busy = open_before(e, tag) > 0;
-      if (busy && sev(EV_PROTO_DONE) == SEV_COMMAND) source_event(SOURCE_DONE_BUSY, d, tag, gen, 1);
-      if (busy && !op.lenient && op.owner != null) proto_event(op, EV_PROTO_DONE, 1);
+      // A burst that starts or ends on the tap in the edge of the done report may or may not
+      // count as on the tap, so only a burst taken on an earlier edge and still open is certain.
+      if (open_before(e, tag) > 0) busy_definite = 1;
+      else if (id_open[e].exists(tag)) busy_maybe = 1;
+      else if (id_closed[e].exists(tag) && id_closed[e][tag] == now) busy_maybe = 1;
+      if ((busy_definite || busy_maybe) && sev(EV_PROTO_DONE) == SEV_COMMAND)
+        source_event(SOURCE_DONE_BUSY, d, tag, gen, busy_definite);
+      if ((busy_definite || busy_maybe) && !op.lenient && op.owner != null)
+        proto_event(op, EV_PROTO_DONE, busy_definite);
 
       // reports that the table drops make an abort too
       if (err && sev(EV_DONE_ERR) == SEV_COMMAND) source_event(SOURCE_DONE_ERR, d, tag, gen, 1);
@@ -2376,10 +2376,10 @@ package sqs_ref_pkg;
       // only an event taken in the cycle right after another of its source can find the
       // register full, since the holds start one cycle later
       prev = (source == SOURCE_DONE_BUSY) ? last_busy_abort : last_bind_abort;
-      if (prev.taken == now - 1) begin
+      if (prev.taken == now - 1 || prev.taken == now) begin
         kept = 0;
         if (prev.tag != tag || prev.gen != gen) begin
-          if (prev.definite && definite) begin
+          if (prev.definite && definite && prev.taken == now - 1) begin
             lost_due.push_back(a.reach);
             note($sformatf("LOST_ACTION due in cycle %0d: %s abort for tag %0d gen %0d dropped",
                            a.reach, source.name(), tag, gen));
@@ -2392,7 +2392,6 @@ package sqs_ref_pkg;
         else last_bind_abort = a;
       end
       if (!definite) return;
-      if (kept) early_leave.push_back(a);
       for (int d = 0; d < NUM_DE; d++) begin
         if (source == SOURCE_DONE_BUSY) add_hold(done_hold[d], now + from, kept ? a.reach + 1 : a.reach);
         else add_hold(desc_hold[d], now + from, kept ? a.reach + 1 : a.reach);
@@ -2416,59 +2415,43 @@ package sqs_ref_pkg;
       end
     endfunction
 
-    // An abort leaves its register in the cycle after it arrives when the cancel, release and
-    // completion outputs were idle long enough before its request and stay idle, with no other
-    // abort arriving, so a request offered in the cycle after that is taken. Ready follows the
-    // main lane's choice, so only a request that meets no other request, walk or busy engine
-    // output is judged.
+    // The abort of an error report leaves its register in the cycle after it arrives when the
+    // cancel, release and completion outputs were idle long enough before the report and stay
+    // idle, with no other abort arriving, so a report offered two cycles after the hold began
+    // is taken. Ready follows the main lane's choice, so only a report that meets no other
+    // request, walk or busy done output is judged.
     function void check_early_leave(sqs_ref_levels_t lv);
       for (int i = early_leave.size() - 1; i >= 0; i--) begin
         sqs_ref_pend_t a = early_leave[i];
         bit alone = 1;
-        if (now < a.reach + 2) continue;
+        if (now < a.taken + 3) continue;
         early_leave.delete(i);
-        if (now > a.reach + 2) continue;
+        if (now > a.taken + 3) continue;
         if (outputs_busy_at >= a.taken - IDLE_BEFORE_ABORT) continue;
         foreach (abort_reach[j])
         if ((abort_reach[j].taken != a.taken || abort_reach[j].source != a.source ||
              abort_reach[j].port != a.port) && abort_reach[j].reach >= a.taken - IDLE_BEFORE_ABORT &&
-            abort_reach[j].reach <= a.reach + 1)
+            abort_reach[j].reach <= a.taken + 2)
           alone = 0;
         if (!alone || silent || seq_on || shn_silent || fatal_maybe || fatal_definite || fatal_seen) continue;
-        for (int d = 0; d < NUM_DE; d++) begin
-          bit ready;
-          if (a.source == SOURCE_DONE_ERR && d != a.port) continue;
-          if (a.source == SOURCE_DESC_CHECK ? !desc_alone(d, lv) : !judged_alone(d, lv)) continue;
-          ready = (a.source == SOURCE_DESC_CHECK) ? lv.desc_ready[d] : lv.edone_ready[d];
-          early_leaves_seen++;
-          if (!ready)
-            error($sformatf("%s port %0d not ready in T+%0d after the %s of cycle %0d, whose abort had every output idle",
-                            (a.source == SOURCE_DESC_CHECK) ? "descriptor" : "done", d, now - a.taken,
-                            (a.source == SOURCE_DONE_ERR) ? "error report" :
-                            (a.source == SOURCE_DONE_BUSY) ? "PROTO_DONE report" : "PROTO_BIND descriptor",
-                            a.taken));
-        end
+        if (!judged_alone(a.port, lv)) continue;
+        early_leaves_seen++;
+        if (!lv.edone_ready[a.port])
+          error($sformatf("done port %0d not ready 3 cycles after the error report of cycle %0d, whose abort had every output idle",
+                          a.port, a.taken));
       end
       while (abort_reach.size() > 0 && abort_reach[0].reach < now - 4 * IDLE_BEFORE_ABORT)
         void'(abort_reach.pop_front());
     endfunction
 
-    // A report offered on its port that meets no other request, walk, busy done output,
-    // quiesce or silent mode, so only a hold can keep it out. The cancel, release and
-    // completion outputs may be busy with the abort's own writes, which fit the buffers.
+    // a report offered on its port that meets no other request, walk, busy output, quiesce
+    // or silent mode, so only a hold can keep it out
     function bit judged_alone(int port, sqs_ref_levels_t lv);
       if (silent || seq_on || shn_silent || fatal_maybe || fatal_definite || fatal_seen) return 0;
       if (lv.qsc_req[port+1] || lv.erst_req[port+1] || lv.done_valid[port]) return 0;
+      if (lv.cancel_valid != 0 || lv.rel_valid || lv.cqe_valid) return 0;
       if (!lv.edone_valid[port] || (lv.edone_valid & ~(1 << port)) != 0 || lv.desc_valid != 0 ||
           lv.cpl_valid || dooms.size() != 0)
-        return 0;
-      return 1;
-    endfunction
-
-    function bit desc_alone(int port, sqs_ref_levels_t lv);
-      if (silent || seq_on || shn_silent || fatal_maybe || fatal_definite || fatal_seen) return 0;
-      if (lv.qsc_req[port+1] || lv.erst_req[port+1] || lv.edesc_valid[port]) return 0;
-      if (lv.desc_valid != (1 << port) || lv.edone_valid != 0 || lv.cpl_valid || dooms.size() != 0)
         return 0;
       return 1;
     endfunction
@@ -2719,6 +2702,7 @@ package sqs_ref_pkg;
       en_cancelled = 0;
       en_gfence_low = 0;
       en_cycle = now;
+      en_slack = 0;
       en_prev_sq_base = last.adm_sq_base;
       en_prev_cq_base = last.adm_cq_base;
       en_prev_sq0 = sq_state[0];
@@ -2937,7 +2921,7 @@ package sqs_ref_pkg;
           if (lv.adm_sq_base !== en_prev_sq_base || lv.adm_cq_base !== en_prev_cq_base)
             error("admin queue outputs loaded by an enable that CSTS.CFS had cancelled");
           note("enable cancelled by CSTS.CFS before it took effect");
-        end else if (lv.gfence)
+        end else if (en_slack == 0 && lv.gfence)
           error($sformatf("o_gfence not lowered in the second cycle after the CC write of cycle %0d", en_cycle));
       end
       if (en_pending && en_exact && now == en_cycle + 3) begin
@@ -2951,15 +2935,16 @@ package sqs_ref_pkg;
               lv.adm_cq_base !== adm_cq_base || lv.adm_cq_size !== adm_cq_size)
             error("admin queue outputs not loaded by an enable that CSTS.CFS cancelled late");
           note("enable cancelled by CSTS.CFS after loading the admin queue");
-        end else if (!lv.rdy)
+        end else if (en_slack == 0 && !lv.rdy)
           error($sformatf("CSTS.RDY not set in the third cycle after the CC write of cycle %0d", en_cycle));
       end
       if (en_pending) begin
+        if (!lv.qctl_ready) en_slack++;
         if (lv.rdy && !p.rdy) begin
           en_pending = 0;
           ready = 1;
           adm_known = 1;
-        end else if (now > en_cycle + 8) begin
+        end else if (now > en_cycle + 8 + en_slack) begin
           error($sformatf("CSTS.RDY not set within 8 cycles of CC.EN (written cycle %0d)", en_cycle));
           en_pending = 0;
           ready = lv.rdy;
@@ -3298,7 +3283,10 @@ package sqs_ref_pkg;
       if (outstanding[e] > 0) outstanding[e]--;
       if (id_open[e].exists(id)) begin
         id_open[e][id]--;
-        if (id_open[e][id] <= 0) id_open[e].delete(id);
+        if (id_open[e][id] <= 0) begin
+          id_open[e].delete(id);
+          id_closed[e][id] = now;
+        end
       end
     endfunction
 

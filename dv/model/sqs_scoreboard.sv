@@ -273,7 +273,7 @@ package sqs_sb_pkg;
       $display("scoreboard: %0d completions, %0d releases, %0d stale or refused requests counted by the model",
                sum_cqe(), sum_rel(), model.drop_known[DROP_DESC] + model.drop_known[DROP_DONE] +
                model.drop_known[DROP_CPL] + model.drop_known[DROP_INS_REFUSED]);
-      $display("scoreboard: %0d holds of a port for a pending abort, %0d ports judged ready after an abort that left at once, %0d judged after idle outputs",
+      $display("scoreboard: %0d holds of a port for a pending abort, %0d error aborts that left at once, %0d judged after idle outputs",
                model.holds_seen, model.early_leaves_seen, model.late_leaves_seen);
       $display("scoreboard: %0d errors (%0d against invariant 1, %0d against invariant 3)",
                model.errors, model.inv1_errors, model.inv3_errors);

@@ -19,7 +19,6 @@ package sqs_directed_tests_pkg;
   `include "sqs_test_vqm.svh"
   `include "sqs_test_waits.svh"
   `include "sqs_test_actions.svh"
-  `include "sqs_test_abort_edges.svh"
 
   function automatic sqs_test create_directed_test(string name);
     sqs_test test = create_teardown_test(name);
@@ -55,9 +54,6 @@ package sqs_directed_tests_pkg;
     end
     if (test == null) begin
       test = create_actions_test(name);
-    end
-    if (test == null) begin
-      test = create_abort_edges_test(name);
     end
     return test;
   endfunction

@@ -201,15 +201,6 @@ class sqs_test_abort_base extends sqs_test_event_base;
     return (at >= e) ? $sformatf("E+%0d", at - e) : $sformatf("E-%0d", e - at);
   endfunction
 
-  // a miss that ended in a controller-fatal event is cleared by a controller reset
-  task after_miss(int event_class);
-    if (cfs_seen < 0) return;
-    recover();
-    set_severity(event_class, SEV_COMMAND);
-    traffic(500);
-    cfs_seen = -1;
-  endtask
-
   // every port of a kind must show its ready low from `from` to `to`
   function void expect_low(bit done, longint from, longint to, string what);
     for (longint c = from; c <= to; c++) begin
@@ -428,7 +419,7 @@ class sqs_test_desc_check extends sqs_test_abort_base;
     last = (next < 0) ? -1 : taken_at(1'b0, port, next + 1);
     $display("PROTO_BIND on port %0d: taken in cycle %0d, the two after it in T+%0d and T+%0d", port,
              taken[0], next - taken[0], last - taken[0]);
-    if (idle(taken[0] - IDLE_BEFORE, taken[0] + 4) && alone(1'b0, port, taken[0] + 1, taken[0] + 5)) begin
+    if (idle(taken[0] - IDLE_BEFORE, taken[0] + 5) && alone(1'b0, port, taken[0] + 1, taken[0] + 5)) begin
       exact = 1'b1;
       if (judge_end) check(next == taken[0] + 1 && last == taken[0] + 5, $sformatf(
             "PROTO_BIND with every output idle: the next descriptors taken in T+%0d and T+%0d, T+1 and T+5 expected (valid, ready:%s)",
@@ -543,7 +534,7 @@ class sqs_test_hold_end extends sqs_test_desc_check;
         first = taken_at(1'b1, d, mark);
         second = (first < 0) ? -1 : taken_at(1'b1, d, first + 1);
         $display("quiet reports on engine %0d: taken in cycles %0d and %0d", d, first, second);
-        if (first >= 0 && second >= 0 && history[first].edone_err[d] && idle(first - IDLE_BEFORE, first + 2)
+        if (first >= 0 && second >= 0 && history[first].edone_err[d] && idle(first - IDLE_BEFORE, first + 3)
             && alone(1'b1, d, first + 1, first + 3)) begin
           exact = 1'b1;
           check(second == first + 3, $sformatf(
@@ -693,13 +684,12 @@ class sqs_test_done_busy extends sqs_test_abort_base;
   endfunction
 
   // the reports of the victims go first, in the order of the victims
-  task prepare(int wanted, output int d, output sqs_cmd victims[$], input int skip = -1);
+  task prepare(int wanted, output int d, output sqs_cmd victims[$]);
     d = -1;
     victims.delete();
     for (int cycles = 0; cycles < 20000 && d < 0; cycles++) begin
       env.wait_cycles(1);
       for (int e = 0; e < NUM_DMA && d < 0; e++) begin
-        if (e == skip) continue;
         running(e, victims);
         if (victims.size() >= wanted) d = e;
       end
