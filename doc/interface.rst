@@ -710,10 +710,9 @@ Enable
 
 When a CC write sets EN in DISABLED, the block captures AQA, ASQ and ACQ on
 ``o_adm_*``, makes queue 0 active and sends ENABLE for QID 0, lowers
-``o_gfence`` and sets CSTS.RDY, in the cycles given below. CSTS.RDY does not
-wait for ``i_qctl_ready``, because the ENABLE waits in the queue-control FIFO.
-A CC write that sets EN while a reset sequence runs takes effect when the
-sequence ends.
+``o_gfence``, and sets CSTS.RDY within 8 cycles of the write when
+``i_qctl_ready`` is high. A CC write that sets EN while a reset sequence runs
+takes effect when the sequence ends.
 
 A controller-fatal event wins over an enable that has not yet set CSTS.RDY.
 The enable starts in cycle E, the cycle after the CC write (or the first cycle
@@ -922,9 +921,8 @@ pending register in a fixed cycle after the request that raised it was taken
 (cycle T below). The table takes one pending abort per cycle, round robin
 among the sources and ahead of all other work, when every cancel output and
 the release and completion outputs have room for whatever the abort may write.
-From the second cycle of silent mode it needs no room. The table takes an
-abort straight from its pending register, and the abort leaves the register
-in the cycle it is taken, at the earliest in the cycle after it reached it.
+From the second cycle of silent mode it needs no room. An abort leaves its
+pending register at the earliest in the cycle after it reached it.
 
 While a source's abort is on its way or pending, the ports that feed the
 source are held not ready:
@@ -953,28 +951,6 @@ the 2*NUM_DMA+5 cycles before T and from T on, and no other abort reaches a
 pending register in that time. However long the outputs are busy, the hold
 ends at the latest once all of them have been idle for 2*NUM_DMA+5 cycles in
 a row after T. A port that is not held takes one request per cycle as usual.
-
-The abort's own writes never hold a port again after its hold ends. Every
-cancel, release and completion buffer has three entries and the abort takes
-one of each, so a done report or descriptor waiting on the port is taken in
-the first cycle its ready may be high (T+3, T+6 or T+5 above, with the outputs
-idle) unless a request on another port wins the main lane in that cycle (see
-`Order and throughput`_).
-
-The done-busy check of a report taken in cycle T looks at the bursts with the
-report's AXI ID on its engine's tap. A burst counts as open from the cycle
-after its address handshake (AR or AW) up to the cycle before its last beat
-(the R beat with RLAST, or the B response). The check fires when a burst is
-open in cycle T. So a burst whose address handshake is in T, or whose last
-beat is in T, does not make it fire, while one whose address handshake is in
-T-1 and whose last beat is in T+1 does.
-
-Requests on two ports are never taken in the same cycle, because the main
-lane takes at most one descriptor, done report or completion request per
-cycle. Of two descriptors (or two done reports) waiting on different ports,
-the one the round robin picks is taken first, in cycle T, and the other in
-T+1 at the earliest. When it is taken in T+1, the cases of a request taken in
-the cycle right after another, given next, apply to it.
 
 An event for the tag and generation already pending merges with it. An event
 for another tag or generation that finds its source's abort pending is
