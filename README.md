@@ -347,9 +347,17 @@ release (the layout figures above are of release 1.0).
   specification gives its earliest cycle, exact when the outputs are idle, and
   a latest bound. The reference model checks the bound after error reports
   only, not after PROTO_DONE or PROTO_BIND aborts.
-- The specification does not say whether a descriptor for a tag whose records
-  are bound to several engines raises PROTO_BIND. The reference model predicts
-  no hold for it and accepts a controller-fatal event.
+- `eru_err_hold_end` fails: with every output idle, the block takes the next
+  done report in T+4 or T+5 instead of the T+3 that the specification states,
+  and the next descriptor after a PROTO_BIND abort in T+6 instead of T+5. A
+  change of the abort register that met those cycles held the done ports of
+  `review_slverr_last` past the latest bound, so it was taken back.
+- The specification does not say what happens when two ports offer PROTO_DONE
+  or PROTO_BIND requests for different tags in the same cycle, nor whether a
+  done report raises PROTO_DONE when a burst of its tag starts or ends on the
+  tap in the same edge, nor whether a descriptor for a tag whose records are
+  bound to several engines raises PROTO_BIND. The reference model accepts a
+  controller-fatal event in those cases.
 - One point of `sqs_tdn` (a queue fault whose pending bit was cleared before
   its decision) is taken as unreachable by reading the RTL, with no proof.
   The points not reached are listed in [doc/coverage.rst](doc/coverage.rst).
