@@ -241,10 +241,10 @@ the limit of 60 minutes per build and failed.
 The scheduler's unit test once failed in Verilator only, because it set
 elements of one input vector in several writes of a cycle and Verilator kept
 the last. It now builds each vector and assigns it once per cycle.
-``vqm_random_b`` and ``vqm_random_vf1`` are marked ``known_issue_verilator``:
-they failed in Verilator with a CQ head doorbell that the design takes and the
-model drops, two cycles after a VF's shutdown wait ends (see the README's
-known issues), and their coverage is missing from the figures while they fail.
+``vqm_random_b``, ``vqm_random_vf1``, ``vqm_fn_fatal_ctrl_reset`` and
+``vqm_fn_min_write`` are marked ``known_issue_verilator``, with their causes
+in the README's known issues, and their coverage is missing from the figures
+while they fail.
 
 Cover points
 ------------

@@ -404,4 +404,11 @@ release (the layout figures above are of release 1.0).
   that wait ends, so it is open whether the model or the design is wrong.
   `vqm_random_b` and `vqm_random_vf1` failed so in Verilator at seed 1 on an
   earlier revision, and are marked `known_issue_verilator` in the test list.
+- In Verilator, `vqm_fn_fatal_ctrl_reset` stops on a grant for SQ 0 of a VF
+  that the reference model no longer holds live, and `vqm_fn_min_write` on
+  the scheduler's assertion `a_pool_no_overdraw`, which counted grants sized
+  before a raised minimum reached the pool. Both pass in the project
+  simulator. The assertion now waits eight cycles after a change of the
+  minimums, which has not been run in Verilator yet, and both tests are marked
+  `known_issue_verilator`.
 - `sqs_vqm` has no formal proofs yet, and no layout.
