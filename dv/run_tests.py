@@ -365,7 +365,7 @@ def main():
     # a test marked known_issue is listed in the README's known issues; its failure is
     # reported but does not fail the run, and a pass is reported so the mark can go;
     # known_issue_verilator does the same in the shared builds of the coverage run only
-    marks = {"known_issue"} | ({"known_issue_verilator"} if args.builds else set())
+    marks = {"known_issue"} | ({"known_issue_verilator"} if os.environ.get("SIM_BUILD") else set())
     known = {test["name"] for test in tests if marks & set(test["options"])}
     failed = 0
     for name, passed, reason, seconds in results:
