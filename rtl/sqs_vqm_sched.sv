@@ -653,27 +653,11 @@ module sqs_vqm_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !inflight_wrap || stale_window_r);
   a_inflight_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !inflight_over_cap);
-  // A raised minimum may leave more slots held than there are tags, and grants
-  // from the pool then stop until the excess has drained. Grants sized before
-  // the raise reached the pool may still be offered, so the check waits for
-  // the minimums to be unchanged for eight cycles.
-  logic [NUM_FN-1:0][SLOT_W-1:0] min_seen_r;
-  logic [       3:0]             min_quiet_r;
-
-  always_ff @(posedge i_clk) begin
-    min_seen_r <= i_fn_min;
-    if (!i_rst_n || i_fn_min != min_seen_r) begin
-      min_quiet_r <= '0;
-    end else if (min_quiet_r != '1) begin
-      min_quiet_r <= min_quiet_r + 1'b1;
-    end
-  end
-
+  // a raised minimum may leave more slots held than there are tags, and
+  // grants from the pool then stop until the excess has drained
   a_pool_no_overdraw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      held_now > TAGS && min_quiet_r >= 4'd8 |-> held_now <= $past(
-      held_now
-  ));
+      held_now > TAGS && $stable(i_fn_min) |-> held_now <= $past(held_now));
   a_cq_used_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !cq_used_wrap || stale_window_r);
 `endif
