@@ -408,7 +408,5 @@ release (the layout figures above are of release 1.0).
   that the reference model no longer holds live, and `vqm_fn_min_write` on
   the scheduler's assertion `a_pool_no_overdraw`, which counted grants sized
   before a raised minimum reached the pool. Both pass in the project
-  simulator. The assertion now waits eight cycles after a change of the
-  minimums, which has not been run in Verilator yet, and both tests are marked
-  `known_issue_verilator`.
+  simulator, and both are marked `known_issue_verilator`.
 - `sqs_vqm` has no formal proofs yet, and no layout.
