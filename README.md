@@ -406,7 +406,11 @@ release (the layout figures above are of release 1.0).
   earlier revision, and are marked `known_issue_verilator` in the test list.
 - In Verilator, `vqm_fn_fatal_ctrl_reset` stops on a grant for SQ 0 of a VF
   that the reference model no longer holds live, and `vqm_fn_min_write` on
-  the scheduler's assertion `a_pool_no_overdraw`, which counted grants sized
-  before a raised minimum reached the pool. Both pass in the project
-  simulator, and both are marked `known_issue_verilator`.
+  the scheduler's assertion `a_pool_no_overdraw` (held slots above NUM_TAGS
+  never grow while the minimums stay unchanged). Both pass in the project
+  simulator, and both are marked `known_issue_verilator`. A stricter form of
+  that assertion, checked only once the minimums have been unchanged for eight
+  cycles, failed in `vqm_fn_min_write` in the project simulator too, so held
+  slots can grow above NUM_TAGS after a raised minimum for reasons not yet
+  explained.
 - `sqs_vqm` has no formal proofs yet, and no layout.
