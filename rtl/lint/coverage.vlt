@@ -5,8 +5,8 @@
 
 // the two-bit sequence and single-reset states use all four codes, so the
 // default arms of their cases are never taken
-coverage_off -file "*/sqs_dmq.sv" -lines 326
-coverage_off -file "*/sqs_dmq.sv" -lines 373
+coverage_off -file "*/sqs_dmq.sv" -lines 327
+coverage_off -file "*/sqs_dmq.sv" -lines 374
 
 // the lane kind register is loaded only with the five named kinds
 coverage_off -file "*/sqs_tag_decide.sv" -lines 281-282
