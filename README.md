@@ -293,14 +293,17 @@ two walks; and that the firmware FIFOs lose, duplicate and reorder nothing.
 Every proof is unbounded ([formal/README.rst](formal/README.rst)). The
 properties also run as assertions in the simulator.
 
-`make coverage` measures the RTL of Squaresail-ERU in Verilator over every
-test of the list but those of `sqs_vqm` ([doc/coverage.rst](doc/coverage.rst)):
-99.6% of its line points (472 of 474) and 99.4% of its branch points (654 of
-658) as Verilator counts them, against the 90% required, with 6 exclusions,
-each with its reason. Every one of the 168 tests passes in Verilator as in the
-project simulator. Of the 357 bins of the test plan's cover points, 321 are
-hit, 35 are excluded with their reasons and one is waived (see the known
-issues). These figures are from the CI run below.
+`make coverage` measures the RTL of both blocks in Verilator over every test
+of the list ([doc/coverage.rst](doc/coverage.rst)) and requires 90% of the
+line and branch points of the whole RTL, with 6 exclusions, each with its
+reason. The last whole run, before the tests of `sqs_vqm` joined it, measured
+99.6% of the line points (472 of 474) and 99.4% of the branch points (654 of
+658) of Squaresail-ERU, with all 168 tests passing in Verilator as in the
+project simulator and 321 of the 357 cover bins hit and 35 excluded. The
+cover bin that was then missed is hit again by `eru_reset_matrix_fatal`. A
+run over the system tests of `sqs_vqm` at 15 VFs and two of its unit tests
+measured 94.1% of its line points and 96.1% of its branch points. No whole
+run of this revision has figures yet.
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv`, deliberate
 one-line faults, to a copy of the tree
@@ -310,14 +313,12 @@ design with eqy and 1 is waived with its reason. Of the 30 rows of `sqs_vqm`,
 26 are caught by the unit tests of its units, 3 are proved equivalent and 1 is
 waived with its reason.
 
-A whole CI run (`.ci/run` on a clean clone of this release, 8 cores, with
-other work on the machine in its first minutes) took 55 minutes: `make test`
-passed 206 tests, `make formal` every proof, `make lint` and `make elab` every
-build. Its coverage run missed the one bin that is now waived (the report
-passes on the same data), and two equivalence proofs (m27, m28) did not end as
-one partition, because `sqs_evt` has grown. Their scripts now prove each
-register and output on its own, and `make mutants MUTANT="m27 m28"` proves
-both in about 8 minutes. The times of each target alone, measured
+The CI run of the previous revision of this release took 2,618 seconds, with
+the targets one after the other and without the tests of `sqs_vqm` in
+Verilator. `.ci/run` now runs every target at once under one jobserver, and
+the tests of `sqs_vqm` run in Verilator too, so `make coverage` alone needs
+about 190 minutes of CPU time. The whole `.ci/run` of this revision has not
+been timed on a machine to itself. The times of each target alone, measured
 earlier at `JOBS=4` on the shared machine:
 
 | make command | time | CPU time | load average |
@@ -413,4 +414,9 @@ release (the layout figures above are of release 1.0).
   cycles, failed in `vqm_fn_min_write` in the project simulator too, so held
   slots can grow above NUM_TAGS after a raised minimum for reasons not yet
   explained.
+- CI is aimed at half an hour on 8 cores. The previous revision took 2,618
+  seconds in CI, and this one adds the tests of `sqs_vqm` in Verilator. Two
+  attempts were made (coverage builds shared per size, then one jobserver over
+  every target). The run of this revision has not been timed alone, and on
+  the shared machine one run had not finished after 82 minutes.
 - `sqs_vqm` has no formal proofs yet, and no layout.
