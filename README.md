@@ -243,18 +243,18 @@ shipped size.
 
 | sizes (tags/queues/engines) | make command | slack | area | cells | registers | macros |
 | --- | --- | --- | --- | --- | --- | --- |
-| 1024/64/4 | `make synth` | 11 ps | 25,291.6 um2 | 147,977 | 31,384 | 22 |
-| 64/1/1 | `make synth NUM_TAGS=64 NUM_IOQ=1 NUM_DMA=1` | 2 ps | 8,054.1 um2 | 55,537 | 16,196 | 0 |
-| 4096/128/8 | `make synth NUM_TAGS=4096 NUM_IOQ=128 NUM_DMA=8` | 9 ps | 77,097.8 um2 | 313,135 | 60,031 | 137 |
-| 64/128/8 | `make synth NUM_TAGS=64 NUM_IOQ=128 NUM_DMA=8` | 9 ps | 28,438.2 um2 | 215,432 | 46,122 | 1 |
-| 4096/1/1 | `make synth NUM_TAGS=4096 NUM_IOQ=1 NUM_DMA=1` | 29 ps | 38,715.5 um2 | 118,530 | 24,006 | 88 |
+| 1024/64/4 | `make synth` | 9 ps | 25,260.7 um2 | 147,673 | 31,374 | 22 |
+| 64/1/1 | `make synth NUM_TAGS=64 NUM_IOQ=1 NUM_DMA=1` | 2 ps | 8,045.4 um2 | 55,446 | 16,192 | 0 |
+| 4096/128/8 | `make synth NUM_TAGS=4096 NUM_IOQ=128 NUM_DMA=8` | 41 ps | 77,165.3 um2 | 314,068 | 60,013 | 137 |
+| 64/128/8 | `make synth NUM_TAGS=64 NUM_IOQ=128 NUM_DMA=8` | 16 ps | 28,393.4 um2 | 214,822 | 46,104 | 1 |
+| 4096/1/1 | `make synth NUM_TAGS=4096 NUM_IOQ=1 NUM_DMA=1` | 10 ps | 38,708.0 um2 | 118,738 | 24,002 | 88 |
 
 `make gls` runs the netlist of `make synth` at 1024/64/4 in the simulator with
 the platform's cell models: on the netlist of this release the top-level test
 `traffic` passes with its scoreboard (2,017 completions), and a start from
 unknown register values leaves reset with every control output known. At
-4096/128/8 both passed on the netlist of the RTL before the port holds of
-pending aborts.
+4096/128/8 both passed on the netlist of an earlier revision of this release,
+before the port holds of pending aborts.
 
 Layout (`make pnr`) runs unit by unit under OpenROAD-flow-scripts on ASAP7,
 because the whole block is far past the 40,000 cells that a layout run takes
