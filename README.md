@@ -215,11 +215,11 @@ memory model. The conditions of each test are in
 | target | test | requirement | measured |
 | --- | --- | --- | --- |
 | doorbell writes taken, sustained | `vqm_target_doorbell` | 1 per cycle | 1.00 per cycle |
-| completion shares against weight shares, every function backlogged, equal weights | `vqm_target_shares` | within 5% | 0.38% |
-| the same with weights 1, 2, 4 and 8 repeated | `vqm_target_shares` | within 5% | 0.83% |
-| VF FLR acknowledge after the last burst of its commands ends, 8 I/O queue pairs, 256 commands in flight | `vqm_target_flr` | 1,000 cycles | 97 cycles |
-| completions of the PF and 10 VFs while 4 VFs are reset by FLR and a fifth stops reading its CQ, against a baseline | `vqm_target_isolation` | within 3% | 2.18% |
-| 99th-percentile command latency of the same functions, against the baseline | `vqm_target_isolation` | within 10% | 6.87% lower |
+| completion shares against weight shares, every function backlogged, equal weights | `vqm_target_shares` | within 5% | 0.33% |
+| the same with weights 1, 2, 4 and 8 repeated | `vqm_target_shares` | within 5% | 1.44% |
+| VF FLR acknowledge after the last burst of its commands ends, 8 I/O queue pairs, 256 commands in flight | `vqm_target_flr` | 1,000 cycles | 95 cycles |
+| completions of the PF and 10 VFs while 4 VFs are reset by FLR and a fifth stops reading its CQ, against a baseline | `vqm_target_isolation` | within 3% | 2.17% |
+| 99th-percentile command latency of the same functions, against the baseline | `vqm_target_isolation` | within 10% | 6.63% lower |
 
 The fetch scheduler's unit test measures 1.000 grants per cycle
 (`vqm_sched`).
