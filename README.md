@@ -419,4 +419,10 @@ release (the layout figures above are of release 1.0).
   attempts were made (coverage builds shared per size, then one jobserver over
   every target). The run of this revision has not been timed alone, and on
   the shared machine one run had not finished after 82 minutes.
+- In Verilator, `vqm_host` stops on its check that each VF keeps its own
+  registers after a write to every VF. The unit tests of `sqs_vqm_host` and
+  `sqs_vqm_map` sample the ready or done of a write in the clock edge that
+  takes it, without a clocking block, which Verilator orders differently from
+  the project simulator. Both tests and their `_small` and `_large` forms are
+  marked `known_issue_verilator` until their drivers are made race-free.
 - `sqs_vqm` has no formal proofs yet, and no layout.
