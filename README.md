@@ -296,14 +296,13 @@ properties also run as assertions in the simulator.
 `make coverage` measures the RTL of both blocks in Verilator over every test
 of the list ([doc/coverage.rst](doc/coverage.rst)) and requires 90% of the
 line and branch points of the whole RTL, with 6 exclusions, each with its
-reason. The last whole run, before the tests of `sqs_vqm` joined it, measured
-99.6% of the line points (472 of 474) and 99.4% of the branch points (654 of
-658) of Squaresail-ERU, with all 168 tests passing in Verilator as in the
-project simulator and 321 of the 357 cover bins hit and 35 excluded. The
-cover bin that was then missed is hit again by `eru_reset_matrix_fatal`. A
-run over the system tests of `sqs_vqm` at 15 VFs and two of its unit tests
-measured 94.1% of its line points and 96.1% of its branch points. No whole
-run of this revision has figures yet.
+reason. A whole run of this revision (`make -j 8 coverage`, 2,735 s on the
+shared machine) measured 98.0% of the line points (772 of 788) and 98.6% of
+the branch points (1,093 of 1,108) as Verilator counts them, with every one of
+the 322 cover bins that are not excluded hit. Squaresail-ERU reached 100% in
+every unit but `sqs_tdn` (97.9% of lines), and the lowest unit of `sqs_vqm`
+was `sqs_vqm_fn` (87.0% of lines, 89.8% of branches). In that run the tests
+marked `known_issue_verilator` failed as listed and every other test passed.
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv`, deliberate
 one-line faults, to a copy of the tree
