@@ -301,8 +301,10 @@ shared machine) measured 98.0% of the line points (772 of 788) and 98.6% of
 the branch points (1,093 of 1,108) as Verilator counts them, with every one of
 the 322 cover bins that are not excluded hit. Squaresail-ERU reached 100% in
 every unit but `sqs_tdn` (97.9% of lines), and the lowest unit of `sqs_vqm`
-was `sqs_vqm_fn` (87.0% of lines, 89.8% of branches). In that run the tests
-marked `known_issue_verilator` failed as listed and every other test passed.
+was `sqs_vqm_fn` (87.0% of lines, 89.8% of branches). In that run
+`eru_err_hold_end`, `vqm_fn_fatal_ctrl_reset`, `vqm_fn_min_write` and the
+three forms of `vqm_host` failed, all of them marked as known issues, and
+every other test passed.
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv`, deliberate
 one-line faults, to a copy of the tree
