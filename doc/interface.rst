@@ -67,8 +67,9 @@ Every stream is valid/ready. A transfer takes place in a cycle where both are
 high. Valid never waits for ready, and once raised, valid and the payload hold
 until the transfer, with two exceptions: the completion and release outputs are
 flushed at the start of silent mode (see `Silent mode`_), the forwarded
-descriptor, done report and cancel outputs at a table clear, and the
-queue-control output at the start of a controller reset, and the
+descriptor, done report and cancel outputs at a table clear, the
+queue-control output at ``o_q_clear`` (a command may still be taken in that
+cycle), and the
 function-event output (``o_fevt``) at the queue clear and the table clear of a
 controller reset. Their valid may fall without a transfer there. Ready may depend on valid. Pulse outputs without
 ready (the insert response, the event stream) are valid for one cycle and
@@ -271,7 +272,8 @@ On a cancel the engine flushes every queued descriptor of that tag and
 generation and ends the one in progress at the next burst boundary (a started
 write burst is finished to WLAST with zero strobes), reporting each flushed.
 A cancel names the generation, so an engine ignores a cancel for a tag that has
-since been reused.
+since been reused. A data engine has bursts outstanding for at most 32 tags at
+a time, and at most 255 bursts of one tag.
 
 Release and completion
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -303,6 +305,8 @@ o_cqe_status        out   16
 The CQ post engine writes every completion it takes as its own AXI write burst
 with AWID equal to the CQID. The block counts, per CQ, the completions taken
 on ``o_cqe`` minus the B responses seen on the CQ post tap with that ID.
+The CQ post engine holds at most 4*NUM_TAGS-1 completions of one CQ taken on
+``o_cqe`` and not yet written.
 
 Quiesce, reset and taps
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -453,6 +457,8 @@ abort        tag live, generation equal                            none
 In silent mode a descriptor that passes the other checks is still dropped and
 counted in DESC_SILENT. A descriptor for an unbound tag on a second engine is
 counted in DESC and raises PROTO_BIND when the tag is bound to another engine.
+PROTO_BIND is raised only for a descriptor that passes every other check of
+its row.
 
 What a request does:
 
@@ -595,7 +601,8 @@ CREATE_CQ    CQ idle or deleted: made active                OK
              otherwise, or QID 0, or QID above NUM_IOQ      INVALID
 CREATE_SQ    SQ idle or deleted and its CQ active           OK
              SQ active or draining (also mid-teardown)      REFUSED
-             CQ not active, QID 0, or QID above NUM_IOQ     INVALID
+             CQ not active, SQID or CQID 0, or either       INVALID
+             above NUM_IOQ
 DELETE_SQ    SQ active: teardown, then deleted              OK
              SQ deleted or idle                             OK, at once
              SQ draining (another delete running)           REFUSED
@@ -975,7 +982,9 @@ Watchdogs are off while their timeout register is 0. The queue watchdog
 sweeps the SQs one per cycle. Its count for an SQ runs only while the SQ has
 live tags that are not exempt, and restarts at every completion of the SQ and
 whenever it has none. Tags inserted with ``i_ins_aer`` set are not
-counted as live by it.
+counted as live by it. A watchdog fires once per stall: ENG_WDG again only
+after a tap handshake of the engine, Q_WDG again only after a completion of
+the SQ.
 
 Log
 ~~~
@@ -1001,10 +1010,13 @@ bits     field
 63:56    0
 ======== ====================================================================
 
-The timestamp is the value of a counter that is 0 in the first cycle after
-``i_rst_n`` rises, taken in the cycle the event's source flagged it (the tap
-handshake, the first cycle of a parity flag, the last cycle of a watchdog
-period). Events without a tag or QID (parity, ENG_WDG, QSC_TIMEOUT,
+The timestamp is the value of a counter that is 0 in the cycle that ends with
+the first edge that samples ``i_rst_n`` high, taken in the cycle the event's
+source flagged it (the tap handshake, the first cycle of a parity flag, the
+last cycle of a watchdog period). For the checks of a request taken in cycle
+T, DONE_ERR is stamped T, PROTO_INSERT T+1, PROTO_BIND T+2 and PROTO_DONE
+T+3. Done-busy hits of several ports in one cycle are stamped one per cycle,
+the last at the latest in T+2+2*NUM_DMA. Events without a tag or QID (parity, ENG_WDG, QSC_TIMEOUT,
 LOST_ACTION, MSI-X taps) log ID kind 0 and ID 0. The source of PROTO_INSERT is
 0 (fetch), of Q_WDG and LOST_ACTION 31, and of DONE_ERR, PROTO_DONE and
 PROTO_BIND the engine index of the data engine whose port carried the request. A tap event on a data engine that
@@ -1058,7 +1070,7 @@ offset name             type reset       fields
 0x08C  Q_WDG            RW   0           cycles, 0 off
 0x100  DROP_CNT0-7      RO   0           stale and refused requests per kind
        (0x100 to 0x11C)
-0x120  ABORT_CNT        RO   0           abort completions emitted
+0x120  ABORT_CNT        RO   0           abort completions taken on ``o_cqe``
 0x124  EVENT_CNT        RO   0           events raised
 0x128  LOST_CNT         RO   0           log entries lost
 0x140  LOG_WPTR         RO   0           entries written [6:0], modulo 128;
@@ -1100,8 +1112,8 @@ valid/ready stream: once ``i_hcmd_valid`` is raised, it and the payload hold
 until ``o_hcmd_ready`` takes the command. The ops are those of ``CMD``:
 CREATE_SQ (1, with the CQ to bind in ``i_hcmd_cqid``), CREATE_CQ (2),
 DELETE_SQ (3) and DELETE_CQ (4). Any other op is taken and ends INVALID
-without any other effect; an ABORT of an active SQ, like a DELETE_SQ, is taken
-only once a teardown slot is free, as from the firmware FIFO.
+without any other effect. An ABORT ends INVALID without a walk; while its SQ
+is active it is taken only once a teardown slot is free.
 
 A hardware command is merged with the firmware command FIFO ahead of the
 teardown sequencer and then runs exactly as the same command pushed through
@@ -1194,13 +1206,13 @@ event are handled as released; in particular MSI-X tap events that are not
 contained log ID kind 0 and ID 0 as before.
 
 ``o_fevt`` offers each pending QID once, lowest QID first, as a valid/ready
-stream; the QID's pending bit clears when it is taken. A function event for a
-QID that is already pending, or offered on ``o_fevt``, or taken in that same
-cycle, merges with it. Function events are never lost: they do not depend on
-room in the log. The pending bits and the offer are cleared at the queue clear
-(``o_q_clear``) and at the table clear of every controller reset, also of a
-function event raised in that cycle, and ``o_fevt_valid`` may fall there
-without a transfer. ``sqs_vqm`` then sets the VF's CSTS.CFS and runs its
+stream; the QID's pending bit clears when it is taken. A function event
+counts from the cycle after the tap handshake that raised it: it merges with
+its QID pending, offered or taken in that cycle, and a queue clear or table
+clear in that cycle clears it. Function events are never lost: they do not
+depend on room in the log. The pending bits and the offer are cleared at the
+queue clear (``o_q_clear``) and at the table clear of every controller reset,
+and ``o_fevt_valid`` may fall there without a transfer. ``sqs_vqm`` then sets the VF's CSTS.CFS and runs its
 teardown.
 
 Event stream
@@ -1294,10 +1306,10 @@ contained event on a CQ post or MSI-X tap  not contained: controller-fatal
 whose class has severity 3
 mask bit changing in the cycle of the tap  the bit of the handshake cycle
 handshake                                  counts
-function event for a PQ already pending or merged, delivered once
-on ``o_fevt``, also in the cycle it is
-taken
-function event in the cycle of a queue     cleared, not delivered
+function event for a PQ already pending,   merged, delivered once
+offered on ``o_fevt`` or taken in the
+cycle after the handshake
+handshake in the cycle before a queue      cleared, not delivered
 clear or table clear
 ========================================== ===================================
 

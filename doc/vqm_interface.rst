@@ -304,8 +304,8 @@ If the FIFO is full the record is lost and counted (DB_LOST), and the
 DB_LOST interrupt is set. Firmware posts the asynchronous event to the
 function. A valid SQ tail write sets the SQ's tail. A valid CQ head write sets
 the CQ's head, returns ``dist(h, x)`` credits to the CQ and sends the CQ and
-its new head on ``o_cqh_*``. The doorbell path waits while ``o_cqh_valid`` is
-waiting.
+its new head on ``o_cqh_*``. While ``o_cqh_valid`` waits, the next CQ head
+doorbell write waits at its check, and every write behind it.
 
 A queue exists from the cycle after its create is passed to Squaresail-ERU
 (the ``o_hcmd`` handshake) until the cycle after its delete is done (the
@@ -428,10 +428,10 @@ zero-based size at its creation.
 
 The SQ head reported in a completion (``o_cqp_sq_head``) is the SQ's consumed
 head, which advances by the count of each fetch return, so it never passes an
-entry that has not been read. The head is read in the cycle before the
-completion is first offered on ``o_cqp`` (cycle ``P``). It includes every
-fetch return whose ``i_fret`` handshake lies in cycle ``P - 3`` or earlier and
-none of a later cycle.
+entry that has not been read. With ``P`` the cycle in which the completion is
+first offered on ``o_cqp``, the head is read in cycle ``P - 1`` and includes
+every fetch return whose ``i_fret`` handshake lies in cycle ``P - 3`` or
+earlier and none of a later cycle.
 
 Completions
 -----------
@@ -643,8 +643,9 @@ offset  name          type fields
 A write with any byte strobe low is ignored with PSLVERR. The bits of CMD_A to
 CMD_C outside their fields read back as written and are not used by the push.
 Fields wider than the configuration needs read their upper bits as 0. RC
-counters are 32 bits, saturate, and clear on a write of any value. An event in
-the cycle of the clearing write is not counted.
+counters are 32 bits, saturate, and clear on a write of any value. A clearing
+write clears the events of its setup cycle and earlier. An event in its access
+cycle counts after the clear.
 
 Function table
 ~~~~~~~~~~~~~~

@@ -237,9 +237,9 @@ shipped size.
 
 | sizes (tags/queues/VFs) | size arguments | slack | area | cells | registers |
 | --- | --- | --- | --- | --- | --- |
-| 1024/64/15 | `NUM_TAGS=1024 NUM_IOQ=64 NUM_VF=15` | 6 ps | 13,048.2 um2 | 107,310 | 18,774 |
-| 64/1/1 | `NUM_TAGS=64 NUM_IOQ=1 NUM_VF=1` | 12 ps | 1,846.5 um2 | 13,581 | 3,528 |
-| 4096/128/63 | `NUM_TAGS=4096 NUM_IOQ=128 NUM_VF=63` | 32 ps | 34,676.9 um2 | 300,257 | 45,994 |
+| 1024/64/15 | `NUM_TAGS=1024 NUM_IOQ=64 NUM_VF=15` | 7 ps | 13,150.8 um2 | 108,384 | 18,897 |
+| 64/1/1 | `NUM_TAGS=64 NUM_IOQ=1 NUM_VF=1` | 0 ps | 1,873.9 um2 | 13,755 | 3,567 |
+| 4096/128/63 | `NUM_TAGS=4096 NUM_IOQ=128 NUM_VF=63` | 8 ps | 34,961.8 um2 | 302,201 | 46,402 |
 
 | sizes (tags/queues/engines) | make command | slack | area | cells | registers | macros |
 | --- | --- | --- | --- | --- | --- | --- |
