@@ -335,7 +335,7 @@ eligible when all of the following hold:
   of Squaresail-ERU's event stream that is not contained has named it;
 * its owner is granted fetch (see `Function reset`_) and ``i_gfence`` is low;
 * its fetch head differs from its tail;
-* its bound CQ has at least one credit;
+* its bound CQ exists and has at least one credit;
 * its owner has at least one free slot.
 
 The count is at most the smallest of 8, the entries from the fetch head to the
@@ -385,7 +385,7 @@ eligible while it still has entries waiting keeps its deficit, so a function
 that waited for slots is served by its weight once slots are free. A function
 with no entry waiting in any SQ has its deficit set to 0. Inside a function
 the admin SQ is granted first whenever it is eligible, then the I/O SQs in
-round robin.
+round robin, whose turn moves on only with a grant.
 
 The grant order is not predicted exactly by the reference model. The model
 checks every grant against the limits above, and the shares are a target.
@@ -465,7 +465,10 @@ ENABLING    0     0     00     admin queues being created
 READY       1     0     00     running
 SHN_WAIT    1     0     01     normal shutdown, waiting for commands to end
 SHN_DONE    1     0     10     shutdown complete, queues deleted
-RESETTING   hold  hold  hold   teardown running, levels of the state before
+RESETTING   hold  hold  hold   teardown running, levels of the state before,
+                               except that CFS is 1 from the cycle after
+                               Squaresail-ERU leaves READY, SHN_WAIT or
+                               SHN_DONE for RESETTING or FATAL with CC.EN 1
 FAILED      0     1     00     fatal, enable refused, offline or PF reset
 FLR_DONE    0     0     00     FLR taken, acknowledge high
 =========== ===== ===== ====== ===============================================
@@ -493,7 +496,8 @@ Then:
 5. wait until no CQ of the VF exists.
 
 The teardowns of several VFs run at once and share one command per cycle,
-round robin over the VFs with a command to send. A delete that does not end
+round robin over the VFs with a command to send, whose turn moves on only with
+a command sent. A delete that does not end
 the queue (a refused DELETE_CQ, a FLUSHED result) is sent again once every
 command of the VF is done. Only after step 5 does the
 end state take effect, with its CSTS levels and FLR acknowledge. If a teardown

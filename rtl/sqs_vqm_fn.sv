@@ -163,6 +163,10 @@ module sqs_vqm_fn
   logic         [    NUM_VF-1:0]                scan_use_cq;
   logic         [    NUM_VF-1:0]                scan_sel;
   logic         [    NUM_VF-1:0]                load;
+  logic         [    NUM_VF-1:0]                offer;
+  logic         [    NUM_VF-1:0][     PQ_W-1:0] pick;
+  logic         [    NUM_VF-1:0]                want_r;
+  logic         [    NUM_VF-1:0]                want_nxt;
   logic         [    NUM_VF-1:0]                fatal_end;
   logic         [    NUM_VF-1:0]                fatal_seen_r;
   logic         [    NUM_VF-1:0]                fatal_seen_nxt;
@@ -207,14 +211,15 @@ module sqs_vqm_fn
   logic                                         res_busy_any;
   logic                                         res_drained;
   logic                                         res_settled;
-  job_e                                         res_job;
-  logic         [      PQ_W-1:0]                res_base;
-  logic         [ADM_SIZE_W-1:0]                res_asqs;
-  logic         [ADM_SIZE_W-1:0]                res_acqs;
 
   // engine command port
   logic                                         ecmd_free;
   logic                                         ecmd_load;
+  logic         [    NUM_VF-1:0]                ecmd_grant;
+  logic         [      VF_W-1:0]                ecmd_idx;
+  logic                                         ecmd_any;
+  job_e                                         ecmd_job;
+  logic         [      PQ_W-1:0]                ecmd_pick;
   logic                                         ecmd_valid_r;
   fw_op_e                                       ecmd_op_r;
   logic         [      FN_W-1:0]                ecmd_fn_r;
@@ -400,6 +405,8 @@ module sqs_vqm_fn
     logic               borrow;
     logic               empty_set;
     logic               quiet_cand;
+    logic               create_job;
+    logic               delete_job;
     reset_cause_e       trig;
     reset_cause_e       cause_now;
 
@@ -410,6 +417,13 @@ module sqs_vqm_fn
     assign edone_hit  = i_edone_valid && i_edone_fn == FN_W'(vf + 1);
     assign apply      = res_valid && res_vf == VF_W'(vf) && !stale_r[vf];
     assign actx_taken = actx_fire && actx_fn_r == FN_W'(vf + 1);
+
+    // A command found by a look waits for its turn at the engine port, its
+    // queue kept in the cursor, so that the turn passes only with a command.
+    assign create_job = job_r[vf] == JOB_CREATE_CQ || job_r[vf] == JOB_CREATE_SQ;
+    assign delete_job = job_r[vf] == JOB_DELETE_SQ || job_r[vf] == JOB_DELETE_CQ;
+    assign pick[vf]   = want_r[vf] ? cursor_r[vf][PQ_W-1:0] : res_pick;
+    assign offer[vf]  = want_r[vf] || (apply && (create_job || (delete_job && res_pick_valid)));
 
     // triggers this cycle, by rank
     always_comb begin
@@ -562,18 +576,11 @@ module sqs_vqm_fn
       if (apply && !changed) begin
         case (job_r[vf])
           JOB_CREATE_CQ, JOB_CREATE_SQ: begin
-            if (ecmd_free) begin
-              load[vf]    = 1'b1;
-              job_nxt[vf] = (job_r[vf] == JOB_CREATE_CQ) ? JOB_WAIT_CQ : JOB_WAIT_SQ;
-            end
           end
 
           JOB_DELETE_SQ, JOB_DELETE_CQ: begin
             if (!res_pick_valid) begin
               job_nxt[vf] = (job_r[vf] == JOB_DELETE_SQ) ? JOB_DRAIN : JOB_GONE;
-            end else if (ecmd_free) begin
-              load[vf]       = 1'b1;
-              cursor_nxt[vf] = pq_wide(res_pick) + 1'b1;
             end
           end
 
@@ -610,6 +617,19 @@ module sqs_vqm_fn
         endcase
       end
 
+      // command in turn
+      load[vf] = offer[vf] && ecmd_free && ecmd_grant[vf] && !changed;
+      want_nxt[vf] = offer[vf] && !load[vf] && !changed;
+      if (load[vf]) begin
+        case (job_r[vf])
+          JOB_CREATE_CQ: job_nxt[vf] = JOB_WAIT_CQ;
+          JOB_CREATE_SQ: job_nxt[vf] = JOB_WAIT_SQ;
+          default:       cursor_nxt[vf] = pq_wide(pick[vf]) + 1'b1;
+        endcase
+      end else if (want_nxt[vf] && delete_job) begin
+        cursor_nxt[vf] = pq_wide(pick[vf]);
+      end
+
       // end of a teardown
       if (finish) begin
         state_nxt[vf] = end_state(cause_now);
@@ -635,8 +655,8 @@ module sqs_vqm_fn
     // a look is asked for while the job needs one
     always_comb begin
       case (job_r[vf])
-        JOB_CREATE_CQ, JOB_CREATE_SQ, JOB_DELETE_SQ, JOB_DRAIN, JOB_DELETE_CQ, JOB_GONE, JOB_SHN:
-        scan_req[vf] = 1'b1;
+        JOB_CREATE_CQ, JOB_CREATE_SQ, JOB_DELETE_SQ, JOB_DELETE_CQ: scan_req[vf] = !want_r[vf];
+        JOB_DRAIN, JOB_GONE, JOB_SHN: scan_req[vf] = 1'b1;
         JOB_IDLE:
         scan_req[vf] = !empty_r[vf] && !vf_online[vf] && (state_r[vf] == FN_DISABLED
             || state_r[vf] == FN_FAILED || state_r[vf] == FN_FLR_DONE);
@@ -657,8 +677,9 @@ module sqs_vqm_fn
         timer_r[vf]      <= '0;
         timer_zero_r[vf] <= '1;
         fatal_seen_r[vf] <= 1'b0;
-        empty_r[vf]      <= 1'b0;
+        empty_r[vf]      <= 1'b1;
         stale_r[vf]      <= 1'b0;
+        want_r[vf]       <= 1'b0;
         rdy_r[vf]        <= 1'b0;
         cfs_r[vf]        <= 1'b0;
         shst_r[vf]       <= SHST_NORMAL;
@@ -669,7 +690,7 @@ module sqs_vqm_fn
         cpl_drop_r[vf+1] <= 1'b1;
         cmd_ok_r[vf+1]   <= 1'b0;
         fn_state_r[vf+1] <= FN_DISABLED;
-        quiet_r[vf+1]    <= 1'b0;
+        quiet_r[vf+1]    <= 1'b1;
       end else begin
         state_r[vf]      <= state_nxt[vf];
         job_r[vf]        <= job_nxt[vf];
@@ -681,13 +702,17 @@ module sqs_vqm_fn
         fatal_seen_r[vf] <= fatal_seen_nxt[vf];
         empty_r[vf]      <= empty_nxt[vf];
         stale_r[vf]      <= stale_nxt[vf];
-        // a teardown holds the levels of the state before it
+        want_r[vf]       <= want_nxt[vf];
+        // A teardown holds the levels of the state before it, except that CFS
+        // rises when the controller of sqs_eru leaves service with CC.EN set.
         if (state_nxt[vf] != FN_RESETTING) begin
           rdy_r[vf] <= state_nxt[vf] == FN_READY || state_nxt[vf] == FN_SHN_WAIT
               || state_nxt[vf] == FN_SHN_DONE;
           cfs_r[vf] <= state_nxt[vf] == FN_FAILED;
           shst_r[vf] <= (state_nxt[vf] == FN_SHN_WAIT) ? SHST_PROCESSING
               : (state_nxt[vf] == FN_SHN_DONE) ? SHST_COMPLETE : SHST_NORMAL;
+        end else if (all_off_now && cc_en) begin
+          cfs_r[vf] <= 1'b1;
         end
         flr_ack_r[vf] <= state_nxt[vf] == FN_FLR_DONE;
         reg_clear_r[vf] <= state_nxt[vf] == FN_FLR_DONE && state_r[vf] != FN_FLR_DONE;
@@ -701,13 +726,24 @@ module sqs_vqm_fn
     end
   end
 
-  // engine command of the vf that was looked at
+  // engine commands, round robin over the vfs with one to send
   assign ecmd_free = !ecmd_valid_r || i_ecmd_ready;
   assign ecmd_load = |load;
-  assign res_job   = job_r[res_vf];
-  assign res_base  = vf_base[res_vf];
-  assign res_asqs  = i_vf_asqs[res_vf];
-  assign res_acqs  = i_vf_acqs[res_vf];
+
+  sqs_rr_arb #(
+      .N(NUM_VF)
+  ) u_ecmd_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (offer),
+      .i_advance  (ecmd_load),
+      .o_grant    (ecmd_grant),
+      .o_grant_idx(ecmd_idx),
+      .o_any      (ecmd_any)
+  );
+
+  assign ecmd_job  = job_r[ecmd_idx];
+  assign ecmd_pick = pick[ecmd_idx];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -721,27 +757,27 @@ module sqs_vqm_fn
 
   always_ff @(posedge i_clk) begin
     if (ecmd_load) begin
-      ecmd_fn_r <= vf_fn(res_vf);
-      ecmd_cq_r <= res_base;
-      case (res_job)
+      ecmd_fn_r <= vf_fn(ecmd_idx);
+      ecmd_cq_r <= vf_base[ecmd_idx];
+      case (ecmd_job)
         JOB_CREATE_CQ: begin
           ecmd_op_r   <= OP_CREATE_CQ;
-          ecmd_pq_r   <= res_base;
-          ecmd_size_r <= QSIZE_W'(res_acqs);
+          ecmd_pq_r   <= vf_base[ecmd_idx];
+          ecmd_size_r <= QSIZE_W'(i_vf_acqs[ecmd_idx]);
         end
         JOB_CREATE_SQ: begin
           ecmd_op_r   <= OP_CREATE_SQ;
-          ecmd_pq_r   <= res_base;
-          ecmd_size_r <= QSIZE_W'(res_asqs);
+          ecmd_pq_r   <= vf_base[ecmd_idx];
+          ecmd_size_r <= QSIZE_W'(i_vf_asqs[ecmd_idx]);
         end
         JOB_DELETE_SQ: begin
           ecmd_op_r   <= OP_DELETE_SQ;
-          ecmd_pq_r   <= res_pick;
+          ecmd_pq_r   <= ecmd_pick;
           ecmd_size_r <= '0;
         end
         default: begin
           ecmd_op_r   <= OP_DELETE_CQ;
-          ecmd_pq_r   <= res_pick;
+          ecmd_pq_r   <= ecmd_pick;
           ecmd_size_r <= '0;
         end
       endcase
@@ -875,13 +911,18 @@ module sqs_vqm_fn
   a_quiet_after_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_ecmd_valid && !o_actx_valid && !o_fn_fatal
       && o_vf_flr_ack == '0 && o_vf_csts_rdy == '0);
+  a_ecmd_in_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ecmd_load |-> ecmd_any && load == ecmd_grant);
   a_pulses_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_all_offline |=> !o_all_offline);
 
   for (genvar vf = 0; vf < NUM_VF; vf++) begin : g_check
     a_rdy_cfs :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !(o_vf_csts_rdy[vf] && o_vf_csts_cfs[vf]));
+        o_vf_csts_rdy[vf] && o_vf_csts_cfs[vf] |-> state_r[vf] == FN_RESETTING);
+    a_want_no_look :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) want_r[vf] |-> !scan_sel[vf]);
     a_ack_after_teardown :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
         o_vf_flr_ack[vf]

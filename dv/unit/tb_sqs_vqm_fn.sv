@@ -17,6 +17,7 @@ module tb_sqs_vqm_fn;
   import sqs_pkg::CST_DISABLED;
   import sqs_pkg::CST_READY;
   import sqs_pkg::CST_RESETTING;
+  import sqs_pkg::CST_FATAL;
   import sqs_pkg::SEV_LOG;
   import sqs_pkg::SEV_COMMAND;
   import sqs_pkg::SEV_QUEUE;
@@ -123,6 +124,8 @@ module tb_sqs_vqm_fn;
   // hardware command port of sqs_eru
   logic hcmd_valid;
   logic hcmd_ready = 1'b1;
+  logic hcmd_hold = 1'b0;
+  int hcmd_pace = 1;
   fw_op_e hcmd_op;
   logic [HTICKET_W-1:0] hcmd_ticket;
   logic [PQ_W-1:0] hcmd_qid;
@@ -143,6 +146,8 @@ module tb_sqs_vqm_fn;
   int sq_deletes[NUM_PQ];
   int cq_deletes[NUM_PQ];
   int actx_count = 0;
+  int sq_delete_fns[$];
+  int cq_delete_fns[$];
   int unsigned seed;
 
   sqs_vqm_fn dut (
@@ -274,6 +279,11 @@ module tb_sqs_vqm_fn;
 
   always #5 clk = ~clk;
 
+  // sqs_eru takes a hardware command in one cycle of every hcmd_pace
+  always @(negedge clk) begin
+    hcmd_ready <= !hcmd_hold && cycle % hcmd_pace == 0;
+  end
+
   // owners from the ranges
   always_comb begin
     pq_owner = '0;
@@ -391,6 +401,12 @@ module tb_sqs_vqm_fn;
         end
       end
     end
+    if (rst_n && hcmd_valid && hcmd_ready && hcmd_op == OP_DELETE_SQ) begin
+      sq_delete_fns.push_back(int'(pq_owner[hcmd_qid]));
+    end
+    if (rst_n && hcmd_valid && hcmd_ready && hcmd_op == OP_DELETE_CQ) begin
+      cq_delete_fns.push_back(int'(pq_owner[hcmd_cqid]));
+    end
     if (rst_n && actx_valid && actx_ready) begin
       actx_count++;
     end
@@ -399,7 +415,8 @@ module tb_sqs_vqm_fn;
     end
     for (int vf = 0; vf < NUM_VF; vf++) begin
       if (rst_n) begin
-        check(!(csts_rdy[vf] && csts_cfs[vf]), "RDY and CFS both set");
+        check(!(csts_rdy[vf] && csts_cfs[vf]) || fn_state[vf+1] == FN_RESETTING,
+              "RDY and CFS both set outside a teardown");
       end
     end
   end
@@ -806,6 +823,169 @@ module tb_sqs_vqm_fn;
           "pf entries do not follow the controller");
   endtask
 
+  // After the first deletes, each one goes to the next VF in turn that has
+  // one left, VFs 1 to vfs with per_vf each. With joining set, a VF joins
+  // the turns with its first delete, which may come at any point.
+  function automatic void check_turns(int fns[$], int vfs, int per_vf, int first, bit joining,
+                                      string what);
+    int left[NUM_FN];
+    int prev = 0;
+    check(fns.size() == vfs * per_vf, $sformatf(
+          "%s: %0d deletes, expected %0d", what, fns.size(), vfs * per_vf));
+    for (int fn = 1; fn <= vfs; fn++) begin
+      left[fn] = per_vf;
+    end
+    foreach (fns[idx]) begin
+      int expected = 0;
+      if (idx >= first && !(joining && left[fns[idx]] == per_vf)) begin
+        for (int step = vfs; step >= 1; step--) begin
+          int fn = (prev - 1 + step) % vfs + 1;
+          if (left[fn] > 0 && !(joining && left[fn] == per_vf)) begin
+            expected = fn;
+          end
+        end
+        check(fns[idx] == expected, $sformatf(
+              "%s number %0d went to fn %0d, expected fn %0d", what, idx + 1, fns[idx], expected));
+      end
+      if (fns[idx] >= 1 && fns[idx] <= vfs) begin
+        left[fns[idx]]--;
+      end
+      prev = fns[idx];
+    end
+  endfunction
+
+  // four vfs taken offline at once while sqs_eru takes no command, then
+  // one command in every few cycles
+  task automatic test_paced_teardown();
+    for (int pace = 4; pace <= 8; pace++) begin
+      for (int fn = 1; fn <= 4; fn++) begin
+        enable(fn);
+        add_io(fn);
+        fw_command(OP_CREATE_CQ, fn, 3, 0, 15);
+        fw_command(OP_CREATE_SQ, fn, 3, 3, 15);
+      end
+      sq_delete_fns.delete();
+      cq_delete_fns.delete();
+      @(negedge clk);
+      hcmd_hold = 1'b1;
+      hcmd_pace = pace;
+      @(negedge clk);
+      fn_online[4:1] = '0;
+      idle(50);
+      hcmd_hold = 1'b0;
+      for (int fn = 1; fn <= 4; fn++) begin
+        wait_state(fn, FN_FAILED);
+        check(range_empty(fn), "queues left after a paced teardown");
+      end
+      $display("pace %0d: DELETE_SQ to %p, DELETE_CQ to %p", pace, sq_delete_fns, cq_delete_fns);
+      check_turns(sq_delete_fns, 4, 4, 4, 1'b0, $sformatf("DELETE_SQ at pace %0d", pace));
+      check_turns(cq_delete_fns, 4, 4, 1, 1'b1, $sformatf("DELETE_CQ at pace %0d", pace));
+      hcmd_pace = 1;
+      fn_online[4:1] = '1;
+      cc_en[3:0] <= '0;
+      for (int fn = 1; fn <= 4; fn++) begin
+        wait_state(fn, FN_DISABLED);
+      end
+    end
+  endtask
+
+  // the controller of sqs_eru stops in FATAL with vfs in READY, SHN_WAIT,
+  // ENABLING, SHN_DONE and FAILED, every one with CC.EN set
+  task automatic test_fatal_cfs();
+    enable(1);
+    add_io(1);
+    inflight[1] = SLOT_W'(4);
+    enable(2);
+    add_io(2);
+    inflight[2] = SLOT_W'(3);
+    cc_shn[1] <= 2'b01;
+    wait_state(2, FN_SHN_WAIT);
+    enable(4);
+    cc_shn[3] <= 2'b10;
+    wait_state(4, FN_SHN_DONE);
+    fn_online[5] = 1'b0;
+    cc_en[4] <= 1'b1;
+    wait_state(5, FN_FAILED);
+    fn_online[5]  = 1'b1;
+    create_cycles = 800;
+    cc_en[2] <= 1'b1;
+    wait_state(3, FN_ENABLING);
+    while (!cq_live[30]) begin
+      @(negedge clk);
+    end
+    idle(2);
+    check(csts_cfs[4:0] == 5'b10000 && csts_rdy[4:0] == 5'b01011, "levels before the fatal state");
+
+    ctrl_state <= CST_FATAL;
+    idle(3);
+    fn_online[5:1] = '0;
+    repeat (300) begin
+      check(csts_cfs[4:0] == 5'b11111, $sformatf("CFS %b in FATAL, expected 11111", csts_cfs[4:0]));
+      check(csts_rdy[1:0] == 2'b11, $sformatf(
+            "RDY %b of fn 2 and 1 in FATAL, expected the levels held", csts_rdy[1:0]));
+      @(negedge clk);
+    end
+    // the shutdown vf has nothing left to delete
+    check(
+        fn_state[1] == FN_RESETTING && fn_state[2] == FN_RESETTING
+          && fn_state[3] == FN_RESETTING && fn_state[4] == FN_FAILED
+          && fn_state[5] == FN_FAILED,
+        "states in FATAL");
+
+    ctrl_state <= CST_RESETTING;
+    idle(5);
+    q_clear <= 1'b1;
+    @(negedge clk);
+    q_clear <= 1'b0;
+    @(negedge clk);
+    for (int fn = 1; fn <= 5; fn++) begin
+      check(fn_state[fn] == FN_FAILED && csts_cfs[fn-1] && !csts_rdy[fn-1], $sformatf(
+            "fn %0d not FAILED after the queue clear", fn));
+    end
+
+    inflight[1] = '0;
+    inflight[2] = '0;
+    cc_shn[1]  <= 2'b00;
+    cc_shn[3]  <= 2'b00;
+    ctrl_state <= CST_DISABLED;
+    cc_en[4:0] <= '0;
+    for (int fn = 1; fn <= 5; fn++) begin
+      wait_state(fn, FN_DISABLED);
+      check(!csts_cfs[fn-1], "CFS left after CC.EN fell");
+    end
+    create_cycles  = OTHER_CYCLES;
+    fn_online[5:1] = '1;
+    ctrl_state <= CST_READY;
+    idle(2);
+  endtask
+
+  // vfs with queues and teardowns under way, then every vf offline across a
+  // reset: each takes range, minimum and cap writes from the second edge
+  // that samples i_rst_n high
+  task automatic test_reset_quiet();
+    enable(1);
+    add_io(1);
+    enable(2);
+    @(negedge clk);
+    fn_online[NUM_FN-1:1] = '0;
+    idle(4);
+    rst_n <= 1'b0;
+    pending.delete();
+    cc_en  <= '0;
+    cc_shn <= '0;
+    inflight = '0;
+    idle(3);
+    rst_n <= 1'b1;
+    @(negedge clk);
+    check_reset_levels("after the first edge with i_rst_n high after a reset");
+    repeat (40) begin
+      @(negedge clk);
+      for (int fn = 1; fn < NUM_FN; fn++) begin
+        check(fn_quiet[fn], $sformatf("offline DISABLED fn %0d not quiet after a reset", fn));
+      end
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -834,6 +1014,9 @@ module tb_sqs_vqm_fn;
     test_offline_and_fatal();
     test_firmware_race();
     test_parallel_and_pf_reset();
+    test_paced_teardown();
+    test_fatal_cfs();
+    test_reset_quiet();
     idle(5);
     $display("%0d checks, %0d admin contexts", checks, actx_count);
     if (errors == 0) begin
