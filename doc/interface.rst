@@ -27,6 +27,12 @@ the initial value of a flop or a RAM. The controller resets run by the block
 (CC.EN, NSSR, FLR) are sequences, not clock-domain resets, and are described
 under `Controller`_.
 
+Arrays of more than 4,096 bits are held in fakeregfile_128x64 register file
+macros. The block requires of the macro only one read port and one write port
+with a bit mask per cycle, with the read data registered on the read clock. A
+word is never read in the cycle it is written, so the macro may return
+anything for such a read.
+
 The sizes are package parameters of ``sqs_pkg``, set at compile time by the
 macros ``SQS_NUM_TAGS``, ``SQS_NUM_IOQ`` and ``SQS_NUM_DMA``.
 

@@ -29,6 +29,8 @@ module tb_sqs_ram_1r1w;
   int errors = 0;
   int checked = 0;
   int collisions = 0;
+  int directed_checked;
+  int directed_errors;
 
   sqs_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -53,6 +55,53 @@ module tb_sqs_ram_1r1w;
     end
     return ADDR_WIDTH'($urandom_range(0, DEPTH - 1));
   endfunction
+
+  // one cycle of stimulus
+  task automatic drive(input bit read, input int read_addr, input bit write, input int write_addr);
+    @(posedge clk);
+    rd_en   <= read;
+    rd_addr <= ADDR_WIDTH'(read_addr);
+    wr_en   <= write;
+    wr_addr <= ADDR_WIDTH'(write_addr);
+    wr_data <= WIDTH'({$urandom, $urandom, $urandom});
+  endtask
+
+  // Four neighbours from an address that is a multiple of four share one macro
+  // word whenever the wrapper packs entries, and a read meets a write on that
+  // word in every cycle below.
+  task automatic directed_word_collisions();
+    int base = DEPTH / 2 / 4 * 4;
+    int other = base + DEPTH / 4;
+    for (int lane = 0; lane < 4; lane++) begin
+      drive(1'b0, 0, 1'b1, base + lane);
+    end
+    drive(1'b0, 0, 1'b1, other);
+
+    // different addresses of one word
+    for (int step = 0; step < 12; step++) begin
+      drive(1'b1, base + step % 4, 1'b1, base + (step + 1 + step / 4) % 4);
+    end
+
+    // one address
+    for (int step = 0; step < 4; step++) begin
+      drive(1'b1, base + step, 1'b1, base + step);
+    end
+
+    // a write to another word while the word just written is read
+    drive(1'b0, 0, 1'b1, base);
+    drive(1'b1, base + 1, 1'b1, other);
+    drive(1'b1, base, 1'b1, base + 2);
+    drive(1'b1, other, 1'b0, 0);
+
+    // read back
+    for (int lane = 0; lane < 4; lane++) begin
+      drive(1'b1, base + lane, 1'b0, 0);
+    end
+    drive(1'b1, other, 1'b0, 0);
+    repeat (3) begin
+      drive(1'b0, 0, 1'b0, 0);
+    end
+  endtask
 
   // compare and update the model
   always @(posedge clk) begin
@@ -84,6 +133,11 @@ module tb_sqs_ram_1r1w;
     void'($urandom(seed));
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
+    directed_word_collisions();
+    directed_checked = checked;
+    directed_errors  = errors;
+    $display("read during write of one macro word: reads checked %0d, errors %0d",
+             directed_checked, directed_errors);
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(posedge clk);
       rd_en   <= $urandom_range(0, 99) < 70;
@@ -97,7 +151,7 @@ module tb_sqs_ram_1r1w;
       end
     end
     $display("reads checked %0d, same-address collisions %0d", checked, collisions);
-    if (errors == 0 && checked > CYCLES / 4 && collisions > 100) begin
+    if (errors == 0 && directed_checked == 24 && checked > CYCLES / 4 && collisions > 100) begin
       $display("PASS");
     end else begin
       $fatal(1, "FAIL: %0d errors", errors);

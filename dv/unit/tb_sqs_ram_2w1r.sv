@@ -31,6 +31,8 @@ module tb_sqs_ram_2w1r;
   int checked = 0;
   int collisions = 0;
   int clears = 0;
+  int directed_checked;
+  int directed_errors;
 
   sqs_ram_2w1r #(
       .DEPTH(DEPTH),
@@ -59,6 +61,59 @@ module tb_sqs_ram_2w1r;
     end
     return ADDR_WIDTH'($urandom_range(0, DEPTH - 1));
   endfunction
+
+  // one cycle of stimulus
+  task automatic drive(input bit read, input int read_addr, input bit write0, input int write0_addr,
+                       input bit write1, input int write1_addr);
+    @(posedge clk);
+    rd_en   <= read;
+    rd_addr <= ADDR_WIDTH'(read_addr);
+    wr_en   <= '{write0, write1};
+    wr_addr <= '{ADDR_WIDTH'(write0_addr), ADDR_WIDTH'(write1_addr)};
+    wr_data <= '{WIDTH'({$urandom, $urandom, $urandom}), WIDTH'({$urandom, $urandom, $urandom})};
+  endtask
+
+  // Four neighbours from an address that is a multiple of four share one macro
+  // word whenever the copies pack entries, and a read meets a write on that
+  // word in every cycle below.
+  task automatic directed_word_collisions();
+    int base = DEPTH / 2 / 4 * 4;
+    int other = base + DEPTH / 4;
+    drive(1'b0, 0, 1'b1, base, 1'b1, base + 1);
+    drive(1'b0, 0, 1'b1, base + 2, 1'b1, base + 3);
+    drive(1'b0, 0, 1'b1, other, 1'b0, 0);
+
+    // different addresses of one word on both ports
+    for (int step = 0; step < 12; step++) begin
+      drive(1'b1, base + step % 4, 1'b1, base + (step + 1 + step / 4) % 4, 1'b1,
+            base + (step + 1 + (step / 4 + 1) % 3) % 4);
+    end
+
+    // one address on either port, in the copy that holds its value
+    for (int step = 0; step < 4; step++) begin
+      drive(1'b0, 0, 1'b1, base + step, 1'b0, 0);
+      drive(1'b1, base + step, 1'b1, base + step, 1'b1, base + (step + 1) % 4);
+    end
+    for (int step = 0; step < 4; step++) begin
+      drive(1'b0, 0, 1'b0, 0, 1'b1, base + step);
+      drive(1'b1, base + step, 1'b1, base + (step + 2) % 4, 1'b1, base + step);
+    end
+
+    // a write to another word while the word just written is read
+    drive(1'b0, 0, 1'b1, base, 1'b0, 0);
+    drive(1'b1, base + 1, 1'b0, 0, 1'b1, other);
+    drive(1'b1, base, 1'b1, base + 2, 1'b1, base + 3);
+    drive(1'b1, other, 1'b0, 0, 1'b0, 0);
+
+    // read back
+    for (int lane = 0; lane < 4; lane++) begin
+      drive(1'b1, base + lane, 1'b0, 0, 1'b0, 0);
+    end
+    drive(1'b1, other, 1'b0, 0, 1'b0, 0);
+    repeat (3) begin
+      drive(1'b0, 0, 1'b0, 0, 1'b0, 0);
+    end
+  endtask
 
   // compare and update the model; a clear or reset ends every word's meaning
   always @(posedge clk) begin
@@ -97,6 +152,11 @@ module tb_sqs_ram_2w1r;
     void'($urandom(seed));
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
+    directed_word_collisions();
+    directed_checked = checked;
+    directed_errors  = errors;
+    $display("read during write of one macro word: reads checked %0d, errors %0d",
+             directed_checked, directed_errors);
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       logic [ADDR_WIDTH-1:0] addr[2];
       @(posedge clk);
@@ -117,7 +177,7 @@ module tb_sqs_ram_2w1r;
     end
     $display("reads checked %0d, read-write collisions %0d, clears %0d", checked, collisions,
              clears);
-    if (errors == 0 && checked > CYCLES / 4 && collisions > 100) begin
+    if (errors == 0 && directed_checked == 28 && checked > CYCLES / 4 && collisions > 100) begin
       $display("PASS");
     end else begin
       $fatal(1, "FAIL: %0d errors", errors);

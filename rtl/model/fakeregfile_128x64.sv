@@ -21,10 +21,16 @@ module fakeregfile_128x64 (
     end
   end
 
-  // read during write of the same word returns the old data
+  // A read of the word that is written in the same cycle returns X, because the
+  // macro's documents give no collision rule. The wrapper ties both clocks
+  // together, so the write pins are sampled on the read clock here.
   always_ff @(posedge rclk) begin
     if (ren_in) begin
-      rdata_out <= mem_r[raddr_in];
+      if (wen_in && raddr_in == waddr_in) begin
+        rdata_out <= 'x;
+      end else begin
+        rdata_out <= mem_r[raddr_in];
+      end
     end
   end
 
