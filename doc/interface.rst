@@ -935,7 +935,8 @@ pending register in a fixed cycle after the request that raised it was taken
 among the sources and ahead of all other work, when every cancel output and
 the release and completion outputs have room for whatever the abort may write.
 From the second cycle of silent mode it needs no room. An abort leaves its
-pending register at the earliest in the cycle after it reached it.
+pending register in the cycle the table takes it, at the earliest in the cycle
+after it reached it.
 
 While a source's abort is on its way or pending, the ports that feed the
 source are held not ready:

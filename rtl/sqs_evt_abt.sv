@@ -27,6 +27,8 @@ module sqs_evt_abt
   logic [ NUM_IN-1:0]            pend_valid_nxt;
   logic [ NUM_IN-1:0][TAG_W-1:0] pend_tag_r;
   logic [ NUM_IN-1:0][GEN_W-1:0] pend_gen_r;
+  logic [ NUM_IN-1:0][TAG_W-1:0] pend_tag_nxt;
+  logic [ NUM_IN-1:0][GEN_W-1:0] pend_gen_nxt;
   logic [ NUM_IN-1:0]            pend_write;
   logic [ NUM_IN-1:0]            leave;
   logic [ NUM_IN-1:0]            lost;
@@ -36,24 +38,10 @@ module sqs_evt_abt
   logic [  GEN_W-1:0]            granted_gen;
   logic                          grant_any;
   logic                          load;
+  logic [ NUM_IN-1:0]            out_sel_r;
   logic                          out_valid_r;
   logic [  TAG_W-1:0]            out_tag_r;
   logic [  GEN_W-1:0]            out_gen_r;
-
-  // output register
-  assign load = !out_valid_r || i_abt_ready;
-
-  sqs_rr_arb #(
-      .N(NUM_IN)
-  ) u_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (pend_valid_r),
-      .i_advance  (load),
-      .o_grant    (grant),
-      .o_grant_idx(unused_grant_idx),
-      .o_any      (grant_any)
-  );
 
   // pending registers
   // a request for the tag and generation already held merges with it. Any
@@ -66,31 +54,20 @@ module sqs_evt_abt
       held = pend_valid_r[index];
       same = pend_valid_r[index] && pend_tag_r[index] == i_tag[index]
           && pend_gen_r[index] == i_gen[index];
-      leave[index] = grant[index] && load;
+      leave[index] = out_sel_r[index] && i_abt_ready;
       lost[index] = i_valid[index] && held && !same;
       pend_write[index] = i_valid[index] && !held;
       pend_valid_nxt[index] = !i_clear && ((held && !leave[index]) || pend_write[index]);
-    end
-  end
-
-  always_comb begin
-    granted_tag = '0;
-    granted_gen = '0;
-    for (int index = 0; index < NUM_IN; index++) begin
-      granted_tag |= {TAG_W{grant[index]}} & pend_tag_r[index];
-      granted_gen |= {GEN_W{grant[index]}} & pend_gen_r[index];
+      pend_tag_nxt[index] = pend_write[index] ? i_tag[index] : pend_tag_r[index];
+      pend_gen_nxt[index] = pend_write[index] ? i_gen[index] : pend_gen_r[index];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_valid_r <= '0;
-      out_valid_r  <= 1'b0;
     end else begin
       pend_valid_r <= pend_valid_nxt;
-      if (load) begin
-        out_valid_r <= grant_any && !i_clear;
-      end
     end
   end
 
@@ -101,6 +78,47 @@ module sqs_evt_abt
         pend_gen_r[index] <= i_gen[index];
       end
     end
+  end
+
+  // output register
+  // The register holds a copy of one full pending register, chosen from the
+  // next pending state so that an abort is offered from the first cycle its
+  // register is full. The pending register empties only when the table takes
+  // the copy, which ends the hold of its ports in the cycle the abort is taken.
+  assign load = !out_valid_r || i_abt_ready || i_clear;
+
+  sqs_rr_arb #(
+      .N(NUM_IN)
+  ) u_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (pend_valid_nxt),
+      .i_advance  (load),
+      .o_grant    (grant),
+      .o_grant_idx(unused_grant_idx),
+      .o_any      (grant_any)
+  );
+
+  always_comb begin
+    granted_tag = '0;
+    granted_gen = '0;
+    for (int index = 0; index < NUM_IN; index++) begin
+      granted_tag |= {TAG_W{grant[index]}} & pend_tag_nxt[index];
+      granted_gen |= {GEN_W{grant[index]}} & pend_gen_nxt[index];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_sel_r   <= '0;
+      out_valid_r <= 1'b0;
+    end else if (load) begin
+      out_sel_r   <= grant;
+      out_valid_r <= grant_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (load && grant_any) begin
       out_tag_r <= granted_tag;
       out_gen_r <= granted_gen;
@@ -114,19 +132,39 @@ module sqs_evt_abt
   assign o_abt_gen   = out_gen_r;
 
 `ifndef SYNTHESIS
-  logic out_stall;
+  logic             out_stall;
+  logic [TAG_W-1:0] selected_tag;
+  logic [GEN_W-1:0] selected_gen;
   assign out_stall = o_abt_valid && !i_abt_ready;
 
+  always_comb begin
+    selected_tag = '0;
+    selected_gen = '0;
+    for (int index = 0; index < NUM_IN; index++) begin
+      selected_tag |= {TAG_W{out_sel_r[index]}} & pend_tag_r[index];
+      selected_gen |= {GEN_W{out_sel_r[index]}} & pend_gen_r[index];
+    end
+  end
+
   a_abt_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_stall |=> o_abt_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_stall && !i_clear |=> o_abt_valid);
   a_abt_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_stall |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_stall && !i_clear |=> $stable(
       {o_abt_tag, o_abt_gen}
   ));
   a_abt_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_abt_valid);
   a_lost_needs_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lost |-> |i_valid);
+  a_offered_when_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abt_valid == (pend_valid_r != '0));
+  a_out_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      out_sel_r
+  ) && (out_sel_r & ~pend_valid_r) == '0 && o_abt_valid == (out_sel_r != '0));
+  a_out_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_abt_valid |-> {o_abt_tag, o_abt_gen} == {selected_tag, selected_gen});
   a_leave_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (leave & ~pend_valid_r) == '0);
 `endif

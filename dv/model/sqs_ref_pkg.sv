@@ -2467,13 +2467,19 @@ package sqs_ref_pkg;
           late_leave.delete(i);
           continue;
         end
-        if (!judged_alone(a.port, lv)) continue;
+        if (!judged_alone(a.port, lv) || abort_may_go()) continue;
         late_leave.delete(i);
         late_leaves_seen++;
         if (!lv.edone_ready[a.port])
           error($sformatf("done port %0d still held for the error report of cycle %0d after every output was idle for %0d cycles",
                           a.port, a.taken, now - outputs_busy_at - 1));
       end
+    endfunction
+
+    // an abort that reached its register lately may take the main lane in this cycle
+    function bit abort_may_go();
+      foreach (abort_reach[j]) if (abort_reach[j].reach < now && abort_reach[j].reach >= now - IDLE_BEFORE_ABORT) return 1;
+      return 0;
     endfunction
 
     function void add_event_abort(sqs_ref_op cause_op);
