@@ -266,6 +266,13 @@ module sqs_vqm_qtbl
       adm_sq_pend_nxt = 1'b0;
       adm_cq_pend_nxt = 1'b0;
     end
+
+    // a CQ that is not live reads as size 0, so it gives no credits
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      if (!cq_live_nxt[pq]) begin
+        cq_size_nxt[pq] = '0;
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -273,8 +280,11 @@ module sqs_vqm_qtbl
       sq_live_r      <= '0;
       sq_del_r       <= '0;
       sq_dying_r     <= '0;
+      sq_size_r      <= '0;
+      sq_cq_r        <= '0;
       cq_live_r      <= '0;
       cq_dying_r     <= '0;
+      cq_size_r      <= '0;
       sq_create_r    <= 1'b0;
       sq_create_pq_r <= '0;
       cq_create_r    <= 1'b0;
@@ -286,8 +296,11 @@ module sqs_vqm_qtbl
       sq_live_r      <= sq_live_nxt;
       sq_del_r       <= sq_del_nxt;
       sq_dying_r     <= sq_dying_nxt;
+      sq_size_r      <= sq_size_nxt;
+      sq_cq_r        <= sq_cq_nxt;
       cq_live_r      <= cq_live_nxt;
       cq_dying_r     <= cq_dying_nxt;
+      cq_size_r      <= cq_size_nxt;
       sq_create_r    <= sq_create_nxt;
       sq_create_pq_r <= sq_create_pq_nxt;
       cq_create_r    <= cq_create_nxt;
@@ -296,13 +309,6 @@ module sqs_vqm_qtbl
       adm_cq_pend_r  <= adm_cq_pend_nxt;
       ctrl_prev_r    <= i_ctrl_state;
     end
-  end
-
-  // sizes and bindings are only read while the queue is live
-  always_ff @(posedge i_clk) begin
-    sq_size_r <= sq_size_nxt;
-    sq_cq_r   <= sq_cq_nxt;
-    cq_size_r <= cq_size_nxt;
   end
 
   assign o_cmd_applied     = cmd_applied;
@@ -319,10 +325,20 @@ module sqs_vqm_qtbl
   assign o_cq_create_pq    = cq_create_pq_r;
 
 `ifndef SYNTHESIS
+  logic [NUM_PQ-1:0] cq_sized;
+
+  always_comb begin
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      cq_sized[pq] = cq_size_r[pq] != '0;
+    end
+  end
+
   a_sq_dying_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (sq_dying_r & ~sq_live_r) == '0);
   a_sq_del_dying :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (sq_del_r & ~sq_dying_r) == '0);
+  a_cq_size_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cq_sized & ~cq_live_r) == '0);
   a_cq_dying_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (cq_dying_r & ~cq_live_r) == '0);
   a_admin_with_controller :

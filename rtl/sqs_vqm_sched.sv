@@ -126,6 +126,7 @@ module sqs_vqm_sched
 
   // limits, one cycle behind the counts
   logic [   NUM_PQ-1:0][   LIM_W-1:0] sq_entries_r;
+  logic [   NUM_PQ-1:0][   LIM_W-1:0] sq_waiting_r;
   logic [   NUM_PQ-1:0][   LIM_W-1:0] cq_credits_r;
   logic [   NUM_FN-1:0][   LIM_W-1:0] fn_gap_r;
   logic [   NUM_FN-1:0][   LIM_W-1:0] fn_resv_r;
@@ -167,6 +168,7 @@ module sqs_vqm_sched
   logic                               grant_legal;
   logic                               grant_fire;
   logic                               fetch_free;
+  logic                               pick_hold;
   logic                               fetch_valid_r;
   logic [     FN_W-1:0]               fetch_fn_r;
   logic [     PQ_W-1:0]               fetch_pq_r;
@@ -340,6 +342,7 @@ module sqs_vqm_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sq_entries_r <= '0;
+      sq_waiting_r <= '0;
       cq_credits_r <= '0;
       fn_gap_r     <= '0;
       fn_resv_r    <= '0;
@@ -349,8 +352,12 @@ module sqs_vqm_sched
       for (int pq = 0; pq < NUM_PQ; pq++) begin
         if (i_sq_tail[pq] >= fetch_head_r[pq]) begin
           sq_entries_r[pq] <= limit(SPAN_W'(i_sq_tail[pq] - fetch_head_r[pq]));
+          sq_waiting_r[pq] <= limit(SPAN_W'(i_sq_tail[pq] - fetch_head_r[pq]));
         end else begin
           sq_entries_r[pq] <= limit(SPAN_W'(i_sq_size[pq]) + 1'b1 - SPAN_W'(fetch_head_r[pq]));
+          sq_waiting_r[pq] <= limit(
+              SPAN_W'(i_sq_size[pq]) + 1'b1 - SPAN_W'(fetch_head_r[pq]) + SPAN_W'(i_sq_tail[pq])
+          );
         end
         if (CREDIT_W'(i_cq_size[pq]) > cq_used_r[pq]) begin
           cq_credits_r[pq] <= limit(CREDIT_W'(i_cq_size[pq]) - cq_used_r[pq]);
@@ -443,6 +450,8 @@ module sqs_vqm_sched
       .i_charge_valid(ga_valid_r),
       .i_charge_fn   (ga_fn_r),
       .i_charge_count(ga_count_r),
+      .i_pick_hold   (pick_hold),
+      .i_pick_taken  (grant_fire),
       .o_pick_valid  (pick_valid),
       .o_pick_fn     (pick_fn),
       .o_pick_pq     (pick_pq),
@@ -475,7 +484,16 @@ module sqs_vqm_sched
     fwd_pool = LIM_W'(ga_take) + LIM_W'(gb_take_r) + LIM_W'(gc_take_r);
   end
 
-  assign size_entries = sat_sub(sq_entries_r[pick_pq], fwd_pq);
+  // Grants in between that reach the end of the SQ leave the head at 0, and
+  // the entries from there to the tail are counted on.
+  always_comb begin
+    if (fwd_pq < sq_entries_r[pick_pq]) begin
+      size_entries = sq_entries_r[pick_pq] - fwd_pq;
+    end else begin
+      size_entries = sat_sub(sq_waiting_r[pick_pq], fwd_pq);
+    end
+  end
+
   assign size_credits = sat_sub(cq_credits_r[pick_cq], fwd_cq);
   assign size_gap = sat_sub(fn_gap_r[pick_fn], fwd_fn);
   assign size_resv = sat_sub(fn_resv_r[pick_fn], fwd_fn);
@@ -512,6 +530,7 @@ module sqs_vqm_sched
       && !i_gfence && !settling;
   assign fetch_free = !fetch_valid_r || i_fetch_ready;
   assign grant_fire = pick_valid && grant_legal && grant_count != '0 && fetch_free;
+  assign pick_hold = grant_legal && !fetch_free;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -649,6 +668,24 @@ module sqs_vqm_sched
     end
   end
 
+  // A grant offered up to the end of an FN_MIN write, two cycles after the
+  // table holds the new minimum, may still be sized on the old one. Its count
+  // reaches the held total one cycle after the offer.
+  logic [NUM_FN-1:0][SLOT_W-1:0] fn_min_before_r;
+  logic [       2:0]             min_moved_r;
+  logic                          min_moved;
+
+  always_ff @(posedge i_clk) begin
+    fn_min_before_r <= i_fn_min;
+    if (!i_rst_n) begin
+      min_moved_r <= '0;
+    end else begin
+      min_moved_r <= {min_moved_r[1:0], i_fn_min != fn_min_before_r};
+    end
+  end
+
+  assign min_moved = i_fn_min != fn_min_before_r || min_moved_r != '0;
+
   a_inflight_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !inflight_wrap || stale_window_r);
   a_inflight_cap :
@@ -657,7 +694,7 @@ module sqs_vqm_sched
   // grants from the pool then stop until the excess has drained
   a_pool_no_overdraw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      held_now > TAGS && $stable(i_fn_min) |-> held_now <= $past(held_now));
+      held_now > TAGS && !min_moved |-> held_now <= $past(held_now));
   a_cq_used_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !cq_used_wrap || stale_window_r);
 `endif

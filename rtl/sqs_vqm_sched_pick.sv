@@ -21,6 +21,10 @@ module sqs_vqm_sched_pick
     input logic [  FN_W-1:0] i_charge_fn,
     input logic [GCNT_W-1:0] i_charge_count,
 
+    // pick kept waiting or taken by the sizing stage
+    input logic i_pick_hold,
+    input logic i_pick_taken,
+
     // pick for the sizing stage
     output logic            o_pick_valid,
     output logic [FN_W-1:0] o_pick_fn,
@@ -84,7 +88,12 @@ module sqs_vqm_sched_pick
   logic        [     PQ_W-1:0]                cq_idx;
   logic        [   NUM_PQ-1:0]                rr_mask_r;
   logic        [   NUM_PQ-1:0]                rr_mask_nxt;
+  logic        [   NUM_PQ-1:0]                rr_before_r;
+  logic        [   NUM_PQ-1:0]                rr_restore_r;
   logic                                       pq_valid;
+  logic                                       pick_valid;
+  logic                                       pick_hold;
+  logic                                       pick_dropped_r;
   logic                                       pick_valid_r;
   logic        [     FN_W-1:0]                pick_fn_r;
   logic        [     PQ_W-1:0]                pick_pq_r;
@@ -236,10 +245,19 @@ module sqs_vqm_sched_pick
     end
   end
 
+  // A legal pick waits while the fetch output is busy, so the next grant is
+  // the one whose turn it is. A dropped pick puts the mask back. The drop is
+  // seen a cycle late to keep the sizing off the mask's path, so the pick made
+  // from the moved mask in that cycle is dropped too.
+  assign pick_valid = pick_valid_r && !pick_dropped_r;
+  assign pick_hold  = pick_valid && i_pick_hold;
+
   // each function's part of the mask marks the queues after its last winner
   always_comb begin
     rr_mask_nxt = rr_mask_r;
-    if (fn_valid_r && !admin_ok && (|io_req)) begin
+    if (pick_dropped_r) begin
+      rr_mask_nxt = rr_restore_r;
+    end else if (!pick_hold && fn_valid_r && !admin_ok && (|io_req)) begin
       rr_mask_nxt = (rr_mask_r & ~own) | (io_after & own);
     end
   end
@@ -247,6 +265,9 @@ module sqs_vqm_sched_pick
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rr_mask_r       <= '1;
+      rr_before_r     <= '1;
+      rr_restore_r    <= '1;
+      pick_dropped_r  <= 1'b0;
       pick_valid_r    <= 1'b0;
       pick_fn_r       <= '0;
       pick_onehot_r   <= '0;
@@ -255,16 +276,21 @@ module sqs_vqm_sched_pick
       pick_cq_r       <= '0;
     end else begin
       rr_mask_r       <= rr_mask_nxt;
-      pick_valid_r    <= pq_valid;
-      pick_fn_r       <= fn_r;
-      pick_onehot_r   <= fn_onehot_r;
+      pick_dropped_r  <= pick_valid && !i_pick_hold && !i_pick_taken;
       charge_onehot_r <= pick_onehot_r;
-      pick_pq_r       <= pq_idx;
-      pick_cq_r       <= cq_idx;
+      if (!pick_hold) begin
+        rr_before_r   <= rr_mask_r;
+        rr_restore_r  <= rr_before_r;
+        pick_valid_r  <= pq_valid && !pick_dropped_r;
+        pick_fn_r     <= fn_r;
+        pick_onehot_r <= fn_onehot_r;
+        pick_pq_r     <= pq_idx;
+        pick_cq_r     <= cq_idx;
+      end
     end
   end
 
-  assign o_pick_valid = pick_valid_r;
+  assign o_pick_valid = pick_valid;
   assign o_pick_fn = pick_fn_r;
   assign o_pick_pq = pick_pq_r;
   assign o_pick_cq = pick_cq_r;
@@ -289,6 +315,9 @@ module sqs_vqm_sched_pick
   a_charge_follows_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_charge_valid |-> charge_onehot_r == NUM_FN'(1) << i_charge_fn);
+  a_pick_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_hold |=> pick_valid_r && $stable({pick_fn_r, pick_pq_r, pick_cq_r}));
   a_stay_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stay |-> i_fn_elig[cur_r]);
 `endif

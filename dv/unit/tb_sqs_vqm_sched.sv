@@ -7,14 +7,18 @@ module tb_sqs_vqm_sched;
   localparam int SHARE_WARMUP = 4 * NUM_TAGS + 4000;
   localparam int SHARE_CYCLES = (NUM_FN > 16) ? 5000 * NUM_FN : 40000;
   localparam real SHARE_TOLERANCE = 0.05;
-  localparam real RATE_MIN = 0.95;
+  localparam real RATE_MIN = 1.0;
   localparam int STARVE_MAX = 16;
+  localparam int PACED_GRANTS = 400;
+  localparam int PACED_SQS = (NUM_PQ > 4) ? 4 : NUM_PQ - 1;
+  localparam int TABLE_WAIT = 400;
 
   typedef enum int {
     PHASE_RANDOM,
     PHASE_RATE,
     PHASE_SPARSE,
-    PHASE_SHARE
+    PHASE_SHARE,
+    PHASE_PACED
   } phase_e;
 
   // a grant taken by the fetch engine
@@ -159,6 +163,130 @@ module tb_sqs_vqm_sched;
 
   always #5 clk = ~clk;
 
+  // a second scheduler fed by the queue table, for SQs bound to a CQ that is not live
+  logic table_cmd_fire = 1'b0;
+  sqs_pkg::fw_op_e table_cmd_op = sqs_pkg::OP_CREATE_SQ;
+  logic [PQ_W-1:0] table_cmd_pq = '0;
+  logic [PQ_W-1:0] table_cmd_cq = '0;
+  logic [QSIZE_W-1:0] table_cmd_size = '0;
+  logic table_cmd_applied;
+  logic table_done_fire = 1'b0;
+  sqs_pkg::fw_op_e table_done_op = sqs_pkg::OP_CREATE_SQ;
+  logic [PQ_W-1:0] table_done_pq = '0;
+  sqs_pkg::fw_result_e table_done_result = sqs_pkg::RES_OK;
+  logic [NUM_PQ-1:0] table_sq_live;
+  logic [NUM_PQ-1:0] table_sq_dying;
+  logic [NUM_PQ-1:0][QSIZE_W-1:0] table_sq_size;
+  logic [NUM_PQ-1:0][PQ_W-1:0] table_sq_cq;
+  logic [NUM_PQ-1:0] table_cq_live;
+  logic [NUM_PQ-1:0] table_cq_dying;
+  logic [NUM_PQ-1:0][QSIZE_W-1:0] table_cq_size;
+  logic table_sq_create_valid;
+  logic [PQ_W-1:0] table_sq_create_pq;
+  logic table_cq_create_valid;
+  logic [PQ_W-1:0] table_cq_create_pq;
+  logic [NUM_FN-1:0][PQ_W-1:0] table_fn_base = '0;
+  logic [NUM_FN-1:0][PQ_CNT_W-1:0] table_fn_count = '0;
+  logic [NUM_PQ-1:0][FN_W-1:0] table_pq_owner = '0;
+  logic [NUM_PQ-1:0][PTR_W-1:0] table_sq_tail = '0;
+  logic table_fetch_valid;
+  logic [FN_W-1:0] table_fetch_fn;
+  logic [PQ_W-1:0] table_fetch_pq;
+  logic [PTR_W-1:0] table_fetch_first;
+  logic [GCNT_W-1:0] table_fetch_count;
+  logic table_fret_ready;
+  logic [NUM_PQ-1:0][PTR_W-1:0] table_sq_head;
+  logic [NUM_FN-1:0][SLOT_W-1:0] table_fn_inflight;
+  logic table_fetch_drop;
+  logic table_ins_refuse;
+  bit table_done = 1'b0;
+
+  sqs_vqm_qtbl u_table (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_cmd_fire       (table_cmd_fire),
+      .i_cmd_op         (table_cmd_op),
+      .i_cmd_pq         (table_cmd_pq),
+      .i_cmd_cq         (table_cmd_cq),
+      .i_cmd_size       (table_cmd_size),
+      .o_cmd_applied    (table_cmd_applied),
+      .i_done_fire      (table_done_fire),
+      .i_done_applied   (1'b1),
+      .i_done_op        (table_done_op),
+      .i_done_pq        (table_done_pq),
+      .i_done_result    (table_done_result),
+      .i_ctrl_state     (sqs_pkg::CST_READY),
+      .i_q_clear        (1'b0),
+      .i_adm_sq_size    ('0),
+      .i_adm_cq_size    ('0),
+      .i_evt_valid      (1'b0),
+      .i_evt_sev        (sqs_pkg::SEV_QUEUE),
+      .i_evt_contained  (1'b0),
+      .i_evt_qid_valid  (1'b0),
+      .i_evt_qid        ('0),
+      .o_sq_live        (table_sq_live),
+      .o_sq_dying       (table_sq_dying),
+      .o_sq_size        (table_sq_size),
+      .o_sq_cq          (table_sq_cq),
+      .o_cq_live        (table_cq_live),
+      .o_cq_dying       (table_cq_dying),
+      .o_cq_size        (table_cq_size),
+      .o_sq_create_valid(table_sq_create_valid),
+      .o_sq_create_pq   (table_sq_create_pq),
+      .o_cq_create_valid(table_cq_create_valid),
+      .o_cq_create_pq   (table_cq_create_pq)
+  );
+
+  sqs_vqm_sched table_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_q_clear        (1'b0),
+      .i_gfence         (1'b0),
+      .i_fn_base        (table_fn_base),
+      .i_fn_count       (table_fn_count),
+      .i_fn_min         ('0),
+      .i_fn_cap         ({NUM_FN{SLOT_W'(NUM_TAGS)}}),
+      .i_fn_weight      ({NUM_FN{WEIGHT_W'(1)}}),
+      .i_pq_owner       (table_pq_owner),
+      .i_pq_owned       ('1),
+      .i_fn_grant_ok    ('1),
+      .i_sq_tail        (table_sq_tail),
+      .i_sq_live        (table_sq_live),
+      .i_sq_dying       (table_sq_dying),
+      .i_sq_size        (table_sq_size),
+      .i_sq_cq          (table_sq_cq),
+      .i_cq_size        (table_cq_size),
+      .i_sq_create_valid(table_sq_create_valid),
+      .i_sq_create_pq   (table_sq_create_pq),
+      .i_cq_create_valid(table_cq_create_valid),
+      .i_cq_create_pq   (table_cq_create_pq),
+      .i_cq_adv_valid   (1'b0),
+      .i_cq_adv_pq      ('0),
+      .i_cq_adv_delta   ('0),
+      .o_fetch_valid    (table_fetch_valid),
+      .i_fetch_ready    (1'b1),
+      .o_fetch_fn       (table_fetch_fn),
+      .o_fetch_pq       (table_fetch_pq),
+      .o_fetch_first    (table_fetch_first),
+      .o_fetch_count    (table_fetch_count),
+      .i_fret_valid     (1'b0),
+      .o_fret_ready     (table_fret_ready),
+      .i_fret_pq        ('0),
+      .i_fret_count     ('0),
+      .i_fret_dropped   ('0),
+      .i_ins_rsp_valid  (1'b0),
+      .i_ins_rsp_ok     (1'b0),
+      .i_ins_rsp_sqid   ('0),
+      .i_rel_valid      (1'b0),
+      .i_rel_sq_pq      ('0),
+      .i_rel_cq_pq      ('0),
+      .i_rel_dropped    (1'b0),
+      .o_sq_head        (table_sq_head),
+      .o_fn_inflight    (table_fn_inflight),
+      .o_fetch_drop     (table_fetch_drop),
+      .o_ins_refuse     (table_ins_refuse)
+  );
+
   // reference model: index 0 is current, index 1 lags as the count outputs do
   int fetch_head[2][NUM_PQ];
   int consumed[2][NUM_PQ];
@@ -174,6 +302,7 @@ module tb_sqs_vqm_sched;
   int grant_commands = 0;
   int starved = 0;
   int fn_commands[NUM_FN];
+  int paced_order[$];
   int sq_outstanding[NUM_PQ];
   int cq_posted[NUM_PQ];
   int delete_wait[NUM_PQ];
@@ -207,6 +336,8 @@ module tb_sqs_vqm_sched;
   int toggle_per_mille = 2;
   int fence_per_mille = 1;
   int delete_per_mille = 2;
+  int ready_period = 0;
+  bit keep_full = 1'b0;
 
   task automatic check(input bit ok, input string what);
     if (!ok) begin
@@ -375,6 +506,9 @@ module tb_sqs_vqm_sched;
             "grant for pq %0d made in the cycle of a queue clear", fetch_pq));
       if (offer) begin
         check_grant();
+        if (phase == PHASE_PACED) begin
+          paced_order.push_back(int'(fetch_pq));
+        end
       end
       apply_events(0, events_now);
       if (events_now.ret) begin
@@ -439,6 +573,84 @@ module tb_sqs_vqm_sched;
       fetch_offer_before = 1'b0;
       fetch_taken_before = 1'b0;
     end
+  end
+
+  // no grant for an SQ whose bound CQ is not live
+  always @(posedge clk) begin
+    if (rst_n && table_fetch_valid) begin
+      check(1'b0, $sformatf("grant of %0d entries for pq %0d, bound to cq %0d that is not live",
+                            table_fetch_count, table_fetch_pq, table_sq_cq[table_fetch_pq]));
+    end
+  end
+
+  task automatic table_command(input sqs_pkg::fw_op_e op, input int pq, input int cq,
+                               input int size);
+    @(posedge clk);
+    table_cmd_fire <= 1'b1;
+    table_cmd_op   <= op;
+    table_cmd_pq   <= PQ_W'(pq);
+    table_cmd_cq   <= PQ_W'(cq);
+    table_cmd_size <= QSIZE_W'(size);
+    @(posedge clk);
+    check(table_cmd_applied, $sformatf("%s of pq %0d not applied", op.name(), pq));
+    table_cmd_fire <= 1'b0;
+  endtask
+
+  task automatic table_finish(input sqs_pkg::fw_op_e op, input int pq,
+                              input sqs_pkg::fw_result_e result);
+    @(posedge clk);
+    table_done_fire   <= 1'b1;
+    table_done_op     <= op;
+    table_done_pq     <= PQ_W'(pq);
+    table_done_result <= result;
+    @(posedge clk);
+    table_done_fire <= 1'b0;
+  endtask
+
+  // VF 1 with its SQ of VQID 1 bound to the CQ of VQID 2, or to its admin CQ
+  // when it has only two queues. The SQ's tail is written while its create
+  // waits for the answer INVALID.
+  task automatic table_sq_unbound(input int sq, input int cq);
+    table_command(sqs_pkg::OP_CREATE_SQ, sq, cq, 63);
+    repeat (2) @(posedge clk);
+    table_sq_tail[sq] <= PTR_W'(5);
+    repeat (TABLE_WAIT) @(posedge clk);
+    table_finish(sqs_pkg::OP_CREATE_SQ, sq, sqs_pkg::RES_INVALID);
+    table_sq_tail[sq] <= '0;
+    repeat (8) @(posedge clk);
+  endtask
+
+  initial begin
+    int base;
+    int count;
+    int sq;
+    int cq;
+    count = (NUM_PQ >= 12) ? 4 : NUM_PQ;
+    base  = (NUM_PQ >= 12) ? 8 : 0;
+    sq    = base + 1;
+    cq    = (count > 2) ? base + 2 : base;
+    for (int pq = base; pq < base + count; pq++) begin
+      table_pq_owner[pq] = FN_W'(1);
+    end
+    table_fn_base[1]  = PQ_W'(base);
+    table_fn_count[1] = PQ_CNT_W'(count);
+    wait (rst_n);
+    repeat (4) @(posedge clk);
+
+    // a CQ never created
+    table_sq_unbound(sq, cq);
+
+    // a CQ created and deleted before
+    table_command(sqs_pkg::OP_CREATE_CQ, cq, 0, 255);
+    repeat (4) @(posedge clk);
+    table_finish(sqs_pkg::OP_CREATE_CQ, cq, sqs_pkg::RES_OK);
+    repeat (4) @(posedge clk);
+    table_command(sqs_pkg::OP_DELETE_CQ, cq, 0, 0);
+    repeat (4) @(posedge clk);
+    table_finish(sqs_pkg::OP_DELETE_CQ, cq, sqs_pkg::RES_OK);
+    repeat (4) @(posedge clk);
+    table_sq_unbound(sq, cq);
+    table_done = 1'b1;
   end
 
   // function ranges: the pf takes the remainder
@@ -590,7 +802,9 @@ module tb_sqs_vqm_sched;
         size = int'(sq_size[pq]) + 1;
         tail = int'(sq_tail[pq]);
         used = (tail - consumed[0][pq] + size) % size;
-        if (used < size - 1) begin
+        if (keep_full) begin
+          tail_next[pq] = PTR_W'((consumed[0][pq] + size - 1) % size);
+        end else if (used < size - 1) begin
           tail = (tail + $urandom_range(1, size - 1 - used)) % size;
           tail_next[pq] = PTR_W'(tail);
         end
@@ -598,7 +812,11 @@ module tb_sqs_vqm_sched;
     end
 
     // fetch backpressure, function permissions and the global fence
-    fetch_ready <= $urandom_range(0, 99) < ready_pct;
+    if (ready_period > 0) begin
+      fetch_ready <= cycle % ready_period == 0;
+    end else begin
+      fetch_ready <= $urandom_range(0, 99) < ready_pct;
+    end
     for (int f = 0; f < NUM_FN; f++) begin
       if ($urandom_range(0, 999) < toggle_per_mille) begin
         grant_ok_next[f] = !fn_grant_ok[f];
@@ -717,6 +935,78 @@ module tb_sqs_vqm_sched;
     for (int f = 0; f < NUM_FN; f++) begin
       check(inflight[0][f] == 0, $sformatf("fn %0d count %0d after the clear", f, inflight[0][f]));
       fn_commands[f] = 0;
+    end
+  endtask
+
+  // The I/O SQs of function 1 kept full, with the fetch engine ready for one
+  // cycle in every period. Every grant goes to the SQ after the one before.
+  task automatic run_paced(input int period);
+    int base;
+    int counts[NUM_PQ];
+    int turn_errors;
+    logic [NUM_FN-1:0][PQ_W-1:0] base_next;
+    logic [NUM_FN-1:0][PQ_CNT_W-1:0] count_next;
+    logic [NUM_PQ-1:0][FN_W-1:0] owner_next;
+    base = NUM_PQ - 1 - PACED_SQS;
+    base_next = '0;
+    count_next = '0;
+    base_next[1] = PQ_W'(base);
+    count_next[0] = PQ_CNT_W'(base);
+    count_next[1] = PQ_CNT_W'(PACED_SQS + 1);
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      owner_next[pq] = FN_W'(pq >= base);
+      sq_busy[pq] = pq > base;
+      counts[pq] = 0;
+    end
+    fn_base <= base_next;
+    fn_count <= count_next;
+    pq_owner <= owner_next;
+    pq_owned <= '1;
+    fn_min <= '0;
+    fn_cap <= {NUM_FN{SLOT_W'(NUM_TAGS)}};
+    fn_grant_ok <= '1;
+    gfence <= 1'b0;
+    phase = PHASE_PACED;
+    ready_period = period;
+    keep_full = 1'b1;
+    drop_pct = 100;
+    refuse_pct = 0;
+    tail_pct = 100;
+    toggle_per_mille = 0;
+    fence_per_mille = 0;
+    delete_per_mille = 0;
+    create_queues(4095, 4095, 4095, 4095);
+    run_cycles(200);
+    paced_order.delete();
+    run_cycles(PACED_GRANTS * period);
+
+    turn_errors = 0;
+    foreach (paced_order[n]) begin
+      counts[paced_order[n]]++;
+      if (n > 0 && paced_order[n] != base + 1 + (paced_order[n-1] - base) % PACED_SQS) begin
+        turn_errors++;
+      end
+    end
+    $display("paced every %0d cycles: %0d grants, %0d out of turn", period, paced_order.size(),
+             turn_errors);
+    check(paced_order.size() >= PACED_GRANTS - 1, $sformatf(
+          "%0d grants in %0d ready cycles", paced_order.size(), PACED_GRANTS));
+    check(turn_errors == 0, $sformatf(
+          "%0d grants out of turn with the fetch ready every %0d cycles", turn_errors, period));
+    for (int pq = base + 1; pq <= base + PACED_SQS; pq++) begin
+      $display("  pq %0d: %0d grants", pq, counts[pq]);
+      check(counts[pq] * PACED_SQS >= paced_order.size() - PACED_SQS
+            && counts[pq] * PACED_SQS <= paced_order.size() + PACED_SQS, $sformatf(
+            "pq %0d got %0d of %0d grants with the fetch ready every %0d cycles", pq, counts[pq],
+            paced_order.size(), period));
+    end
+
+    ready_period = 0;
+    keep_full = 1'b0;
+    drain_and_clear();
+    set_ranges();
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      sq_busy[pq] = 1'b1;
     end
   endtask
 
@@ -872,6 +1162,13 @@ module tb_sqs_vqm_sched;
     $display("FIGURE sched_share_error %0.2f %%", worst * 100.0);
     check(worst <= SHARE_TOLERANCE, $sformatf("share error %0.3f", worst));
     check(grant_commands > SHARE_CYCLES * 2 / 5, "slots not kept busy in the share phase");
+    drain_and_clear();
+
+    // round robin of the I/O SQs while the fetch engine paces the grants
+    run_paced(4);
+    run_paced(12);
+
+    wait (table_done);
 
     if (errors == 0) begin
       $display("PASS");
