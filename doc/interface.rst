@@ -845,9 +845,11 @@ is empty with no insert still being entered, every completion has been taken
 on ``o_cqe`` and every CQ's completion count is 0, all in one cycle,
 then sets SHST to 10 (SHN_DONE). No count of cycles is added, because the
 condition cannot fall again once it holds: the fence acknowledge stops inserts,
-and a table with no live tag emits no completion. If that has not happened within
-``SHN_TIMEOUT`` cycles of the fence acknowledge, the rest is handled as an
-abrupt shutdown.
+and a table with no live tag emits no completion. ``SHN_TIMEOUT`` bounds the
+whole normal shutdown. Its count starts in the cycle in which the CC write is
+taken and runs through the wait for ``i_gfence_ack`` and the wait for the empty
+table. If SHST is not yet 10 when it expires, the rest is handled as an abrupt
+shutdown.
 
 A CC write with SHN = 10 (abrupt) in READY or SHN_WAIT sets SHST to 01,
 raises ``o_gfence``, starts silent mode and raises every quiesce request. Once
@@ -1089,11 +1091,14 @@ offset name             type reset       fields
 The default severities are SLVERR, DECERR and DONE_ERR command, PARITY and
 ENG_WDG fatal, Q_WDG queue, the protocol classes log only. Counters wrap.
 IRQ_STATUS.DONE is set when a done entry is written, EVENT when an event is
-logged, FATAL when a controller-fatal event is raised and LOST when a log
-entry is lost. A write to CMD with the command FIFO full returns PSLVERR and
-pushes nothing. The SQID and CQID arguments are 8 bits wide whatever NUM_IOQ
-is, and a QID above NUM_IOQ makes a create or delete INVALID and an ABORT
-NOT_FOUND.
+logged, FATAL for every controller-fatal event and LOST when a log entry is
+lost. FATAL is set also while CSTS.CFS is already set, in the third cycle
+after the cycle in which the event's source flagged it (the cycle of its log
+timestamp). Outside a reset sequence, the event that sets CSTS.CFS sets FATAL
+in the same cycle. A write to CMD with the command FIFO full returns PSLVERR
+and pushes nothing. The SQID and CQID arguments and the QID of a done entry
+are 8 bits wide whatever NUM_IOQ is, and a QID above NUM_IOQ makes a create or
+delete INVALID and an ABORT NOT_FOUND.
 
 Drop counter kinds:
 
@@ -1166,9 +1171,11 @@ its epoch advanced. It does not pulse for ``i_rst_n``.
 rises by one for every completion taken on ``o_cqe`` for q, and falls by one
 for every B response on the CQ post tap with ID q and for every completion
 drop reported for q; it never falls below 0 and a controller reset sets it to
-0 at ``o_q_clear``. The bit falls at the latest in the second cycle after the
-B response or drop that brings the count to 0. This is the count that DELETE_CQ
-and a normal shutdown wait on.
+0 at ``o_q_clear``. Completions taken, B responses and drops in the cycle of
+``o_q_clear`` are cleared with the count, and ``o_cq_busy`` is low from the
+second cycle after ``o_q_clear``. The bit falls at the latest in the second
+cycle after the B response or drop that brings the count to 0. This is the
+count that DELETE_CQ and a normal shutdown wait on.
 
 Completion drops
 ~~~~~~~~~~~~~~~~
@@ -1387,6 +1394,8 @@ sqs_rst to sqs_dmq           ``quiesce_all`` and ``resetting`` levels,
 sqs_tdn to sqs_dmq           engine reset stream (data engine index),
                              answered by ``eng_rst_done``
 sqs_evt to sqs_rst, sqs_dmq  ``fatal`` level, cleared by ``q_clear``
+sqs_evt to sqs_csr           ``fatal_raised`` pulse, in the cycle after every
+                             cycle that raises a controller-fatal event
 sqs_evt to sqs_tdn           ``qfault_pend`` per QID, ``qfault_take`` pulse,
                              after which the bit of that QID is low in the
                              next cycle

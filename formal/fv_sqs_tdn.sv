@@ -50,17 +50,17 @@ module fv_sqs_tdn
   localparam int DONE_DEPTH = 8;
   localparam int FILL_W = $clog2(DONE_DEPTH + 1);
 
-  logic                      cmd_ready;
-  logic                      fwdone_valid;
-  logic                      fwdone_ready_r;
-  logic       [  FILL_W-1:0] fill_r;
-  logic       [  FILL_W-1:0] fill_nxt;
-  logic       [         3:0] fwdone_free;
-  logic       [NUM_WALK-1:0] walk_start;
-  logic       [TICKET_W-1:0] fwdone_ticket;
-  fw_op_e                    fwdone_op;
-  fw_result_e                fwdone_result;
-  logic       [   QID_W-1:0] fwdone_qid;
+  logic                       cmd_ready;
+  logic                       fwdone_valid;
+  logic                       fwdone_ready_r;
+  logic       [   FILL_W-1:0] fill_r;
+  logic       [   FILL_W-1:0] fill_nxt;
+  logic       [          3:0] fwdone_free;
+  logic       [ NUM_WALK-1:0] walk_start;
+  logic       [ TICKET_W-1:0] fwdone_ticket;
+  fw_op_e                     fwdone_op;
+  fw_result_e                 fwdone_result;
+  logic       [QID_ARG_W-1:0] fwdone_qid;
 
   sqs_tdn u_tdn (
       .i_clk               (i_clk),
@@ -214,13 +214,13 @@ module fv_sqs_tdn
   // Lemmas for the induction. A pending command of the followed ticket is
   // held by exactly one of the head, a slot or the output slice, with its op,
   // and every entry owed to the done FIFO is held and has room there.
-  localparam int ENTRY_W = TICKET_W + 4 + 3 + QID_W;
-  localparam int OP_LSB = QID_W + 3;
-  localparam int TICKET_LSB = QID_W + 7;
+  localparam int ENTRY_W = TICKET_W + 4 + 3 + QID_ARG_W;
+  localparam int OP_LSB = QID_ARG_W + 3;
+  localparam int TICKET_LSB = QID_ARG_W + 7;
 
   function automatic logic entry_holds(logic [ENTRY_W-1:0] entry, logic [TICKET_W-1:0] ticket);
     return entry[TICKET_LSB+:TICKET_W] == ticket
-        && !(entry[OP_LSB+:4] == OP_QUEUE_FAULT && entry[QID_W-1:0] != '0);
+        && !(entry[OP_LSB+:4] == OP_QUEUE_FAULT && entry[QID_ARG_W-1:0] != '0);
   endfunction
 
   logic   [ TICKET_W-1:0] watch_ticket;

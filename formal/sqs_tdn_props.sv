@@ -5,16 +5,16 @@ module sqs_tdn_props
     input logic i_rst_n,
 
     // command and done streams
-    input logic                      i_cmd_valid,
-    input logic                      i_cmd_ready,
-    input fw_op_e                    i_cmd_op,
-    input logic       [TICKET_W-1:0] i_cmd_ticket,
-    input logic                      i_fwdone_valid,
-    input logic                      i_fwdone_ready,
-    input logic       [TICKET_W-1:0] i_fwdone_ticket,
-    input fw_op_e                    i_fwdone_op,
-    input fw_result_e                i_fwdone_result,
-    input logic       [   QID_W-1:0] i_fwdone_qid,
+    input logic                       i_cmd_valid,
+    input logic                       i_cmd_ready,
+    input fw_op_e                     i_cmd_op,
+    input logic       [ TICKET_W-1:0] i_cmd_ticket,
+    input logic                       i_fwdone_valid,
+    input logic                       i_fwdone_ready,
+    input logic       [ TICKET_W-1:0] i_fwdone_ticket,
+    input fw_op_e                     i_fwdone_op,
+    input fw_result_e                 i_fwdone_result,
+    input logic       [QID_ARG_W-1:0] i_fwdone_qid,
 
     // walks
     input logic [NUM_WALK-1:0] i_walk_start,

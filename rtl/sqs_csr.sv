@@ -29,13 +29,13 @@ module sqs_csr
     output logic                   o_cmd_stale,
 
     // done entries
-    input  logic                      i_fwdone_valid,
-    output logic                      o_fwdone_ready,
-    input  logic       [TICKET_W-1:0] i_fwdone_ticket,
-    input  fw_op_e                    i_fwdone_op,
-    input  fw_result_e                i_fwdone_result,
-    input  logic       [   QID_W-1:0] i_fwdone_qid,
-    output logic       [         3:0] o_fwdone_free,
+    input  logic                       i_fwdone_valid,
+    output logic                       o_fwdone_ready,
+    input  logic       [ TICKET_W-1:0] i_fwdone_ticket,
+    input  fw_op_e                     i_fwdone_op,
+    input  fw_result_e                 i_fwdone_result,
+    input  logic       [QID_ARG_W-1:0] i_fwdone_qid,
+    output logic       [          3:0] o_fwdone_free,
 
     // tables and timeouts
     output logic      [NUM_CAUSE-1:0][STATUS_W-1:0] o_cause_status,
@@ -62,6 +62,7 @@ module sqs_csr
 
     // controller status
     input logic              i_fatal,
+    input logic              i_fatal_raised,
     input logic              i_csts_rdy,
     input logic              i_csts_cfs,
     input logic        [1:0] i_csts_shst,
@@ -125,10 +126,10 @@ module sqs_csr
   } cmd_t;
 
   typedef struct packed {
-    logic [TICKET_W-1:0] ticket;
-    fw_op_e              op;
-    fw_result_e          result;
-    logic [QID_W-1:0]    qid;
+    logic [TICKET_W-1:0]  ticket;
+    fw_op_e               op;
+    fw_result_e           result;
+    logic [QID_ARG_W-1:0] qid;
   } done_t;
 
   // apb
@@ -168,7 +169,6 @@ module sqs_csr
   logic  [    NUM_DROP-1:0][   CNT_W-1:0] drop_count_r;
   logic  [    NUM_DROP-1:0][         1:0] drop_step;
   logic  [       CNT_W-1:0]               abort_count_r;
-  logic                                   fatal_last_r;
   logic  [       CNT_W-1:0]               lost_last_r;
 
   // fifos
@@ -247,7 +247,7 @@ module sqs_csr
         REG_DONE: begin
           if (done_head_valid) begin
             read_data[31] = 1'b1;
-            read_data[16+:QID_W] = done_head.qid;
+            read_data[16+:QID_ARG_W] = done_head.qid;
             read_data[14:12] = done_head.result;
             read_data[11:8] = done_head.op;
             read_data[7:0] = done_head.ticket;
@@ -443,7 +443,7 @@ module sqs_csr
   always_comb begin
     irq_set[IRQ_DONE] = done_push;
     irq_set[IRQ_EVENT] = i_evt_logged;
-    irq_set[IRQ_FATAL] = i_fatal && !fatal_last_r;
+    irq_set[IRQ_FATAL] = i_fatal_raised;
     irq_set[IRQ_LOST] = i_log_lost_count != lost_last_r;
     irq_clear = '0;
     if (write && offset == REG_IRQ_STATUS) begin
@@ -454,11 +454,9 @@ module sqs_csr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       irq_status_r <= '0;
-      fatal_last_r <= 1'b0;
       lost_last_r  <= '0;
     end else begin
       irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
-      fatal_last_r <= i_fatal;
       lost_last_r  <= i_log_lost_count;
     end
   end

@@ -277,6 +277,7 @@ module sqs_eru
   logic                                      all_drained;
   ctrl_state_e                               ctrl_state;
   logic                                      fatal;
+  logic                                      fatal_raised;
 
   // engine reset from teardown
   logic                                      eng_rst_valid;
@@ -317,7 +318,7 @@ module sqs_eru
   logic        [ TICKET_W-1:0]               fwdone_ticket;
   fw_op_e                                    fwdone_op;
   fw_result_e                                fwdone_result;
-  logic        [    QID_W-1:0]               fwdone_qid;
+  logic        [QID_ARG_W-1:0]               fwdone_qid;
   logic        [          3:0]               fwdone_free;
 
   // firmware tables and timeouts
@@ -691,6 +692,7 @@ module sqs_eru
       .i_q_wdg_timeout        (q_wdg_timeout),
       .i_ctrl_clear           (q_clear | tbl_clear),
       .o_fatal                (fatal),
+      .o_fatal_raised         (fatal_raised),
       .o_abt_valid            (abt_valid),
       .i_abt_ready            (abt_ready),
       .o_abt_tag              (abt_tag),
@@ -771,6 +773,7 @@ module sqs_eru
       .i_evt_count      (evt_count),
       .i_evt_logged     (evt_logged),
       .i_fatal          (fatal),
+      .i_fatal_raised   (fatal_raised),
       .i_csts_rdy       (o_csts_rdy),
       .i_csts_cfs       (o_csts_cfs),
       .i_csts_shst      (o_csts_shst),

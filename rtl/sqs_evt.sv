@@ -55,6 +55,7 @@ module sqs_evt
 
     // controller-fatal
     output logic o_fatal,
+    output logic o_fatal_raised,
 
     // command aborts to the table
     output logic               o_abt_valid,
@@ -248,6 +249,7 @@ module sqs_evt
   // actions
   logic                                     fatal_hit;
   logic                                     fatal_r;
+  logic                                     fatal_raised_r;
   logic [     NUM_QFAULT-1:0]               qfault_valid;
   logic [     NUM_QFAULT-1:0][   QID_W-1:0] qfault_sqid;
   logic [          NUM_Q-1:0]               qfault_pend_r;
@@ -556,9 +558,11 @@ module sqs_evt
   // a fatal event in the cycle of a clear is kept, so that it is never lost.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fatal_r <= 1'b0;
+      fatal_r        <= 1'b0;
+      fatal_raised_r <= 1'b0;
     end else begin
-      fatal_r <= (fatal_r && !i_ctrl_clear) || fatal_hit;
+      fatal_r        <= (fatal_r && !i_ctrl_clear) || fatal_hit;
+      fatal_raised_r <= fatal_hit;
     end
   end
 
@@ -737,10 +741,11 @@ module sqs_evt
     end
   end
 
-  assign o_fatal       = fatal_r;
-  assign o_qfault_pend = qfault_pend_r;
-  assign o_abt_cause   = CAUSE_DATA_ERR;
-  assign o_evt_count   = evt_count_r;
+  assign o_fatal        = fatal_r;
+  assign o_fatal_raised = fatal_raised_r;
+  assign o_qfault_pend  = qfault_pend_r;
+  assign o_abt_cause    = CAUSE_DATA_ERR;
+  assign o_evt_count    = evt_count_r;
 
 `ifndef SYNTHESIS
   logic [QID_W-1:0] qfault_take_qid_q;

@@ -292,6 +292,8 @@ module sqs_qctx
   // or a drop reported by the queue manager can still arrive for a completion
   // posted before a controller reset or a block reset cleared the count, so
   // the decrements stop at zero. Both may lower one count in one cycle.
+  // Transfers in the cycle of a controller clear go with the clear, because
+  // they would otherwise reach the count a cycle after it.
   assign cqe_take  = i_cqe_valid && i_cqe_ready;
   assign cqp_take  = i_cqp_bvalid && i_cqp_bready;
 
@@ -302,9 +304,9 @@ module sqs_qctx
       cqp_take_r <= 1'b0;
       cqp_bid_r  <= '0;
     end else begin
-      cqe_take_r <= cqe_take;
+      cqe_take_r <= cqe_take && !i_ctrl_clear;
       cqe_cqid_r <= i_cqe_cqid;
-      cqp_take_r <= cqp_take;
+      cqp_take_r <= cqp_take && !i_ctrl_clear;
       cqp_bid_r  <= i_cqp_bid;
     end
   end
@@ -314,7 +316,7 @@ module sqs_qctx
       drop_r      <= 1'b0;
       drop_cqid_r <= '0;
     end else begin
-      drop_r      <= i_cqe_drop_valid;
+      drop_r      <= i_cqe_drop_valid && !i_ctrl_clear;
       drop_cqid_r <= i_cqe_drop_cqid;
     end
   end

@@ -308,7 +308,11 @@ module sqs_rst
           end else begin
             case (step_r)
               STEP_SHN_ACK: begin
-                if (o_gfence_acked) begin
+                if (shn_expired) begin
+                  step_nxt        = STEP_SHN_DRAIN;
+                  silent_nxt      = 1'b1;
+                  quiesce_all_nxt = 1'b1;
+                end else if (o_gfence_acked) begin
                   step_nxt = STEP_SHN_EMPTY;
                 end
               end
@@ -349,20 +353,19 @@ module sqs_rst
   end
 
   // shutdown timer
-  // It loads while the fence acknowledge is awaited and counts down from the
-  // acknowledge on. Only the step controls it, which keeps the host write
-  // decode out of the decrement path.
+  // It loads in every cycle outside a normal shutdown, so it holds the
+  // timeout of the cycle that takes the CC write, and counts down through
+  // both waits of the shutdown. Only the step controls it, which keeps the
+  // host write decode out of the decrement path.
   always_comb begin
-    shn_left_high_nxt = shn_left_high_r;
-    shn_left_low_nxt  = shn_left_low_r;
-    shn_borrow_nxt    = 1'b0;
-    if (step_r == STEP_SHN_ACK) begin
-      shn_left_high_nxt = i_shn_timeout[TIMEOUT_W-1:TIMER_HALF_W];
-      shn_left_low_nxt  = i_shn_timeout[TIMER_HALF_W-1:0];
-    end else if (step_r == STEP_SHN_EMPTY) begin
+    shn_borrow_nxt = 1'b0;
+    if (step_r == STEP_SHN_ACK || step_r == STEP_SHN_EMPTY) begin
       shn_left_low_nxt  = shn_left_low_r - 1'b1;
       shn_borrow_nxt    = shn_left_low_r == '0;
       shn_left_high_nxt = shn_left_high_r - TIMER_HALF_W'(shn_borrow_r);
+    end else begin
+      shn_left_high_nxt = i_shn_timeout[TIMEOUT_W-1:TIMER_HALF_W];
+      shn_left_low_nxt  = i_shn_timeout[TIMER_HALF_W-1:0];
     end
   end
 

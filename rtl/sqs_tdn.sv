@@ -28,13 +28,13 @@ module sqs_tdn
     output fw_result_e                 o_hdone_result,
     output logic       [    QID_W-1:0] o_hdone_qid,
 
-    output logic                      o_fwdone_valid,
-    input  logic                      i_fwdone_ready,
-    output logic       [TICKET_W-1:0] o_fwdone_ticket,
-    output fw_op_e                    o_fwdone_op,
-    output fw_result_e                o_fwdone_result,
-    output logic       [   QID_W-1:0] o_fwdone_qid,
-    input  logic       [         3:0] i_fwdone_free,
+    output logic                       o_fwdone_valid,
+    input  logic                       i_fwdone_ready,
+    output logic       [ TICKET_W-1:0] o_fwdone_ticket,
+    output fw_op_e                     o_fwdone_op,
+    output fw_result_e                 o_fwdone_result,
+    output logic       [QID_ARG_W-1:0] o_fwdone_qid,
+    input  logic       [          3:0] i_fwdone_free,
 
     output logic             o_cre_sq_valid,
     output logic [QID_W-1:0] o_cre_sq_sqid,
@@ -99,10 +99,10 @@ module sqs_tdn
   } pulse_e;
 
   typedef struct packed {
-    logic [TICKET_W-1:0] ticket;
-    fw_op_e              op;
-    fw_result_e          result;
-    logic [QID_W-1:0]    qid;
+    logic [TICKET_W-1:0]  ticket;
+    fw_op_e               op;
+    fw_result_e           result;
+    logic [QID_ARG_W-1:0] qid;
   } done_entry_t;
 
   function automatic logic qid_in_range(logic [QID_ARG_W-1:0] qid);
@@ -201,7 +201,7 @@ module sqs_tdn
   logic        [       CID_W-1:0]               head_cid;
   logic                                         head_report_req;
   fw_result_e                                   head_report_result;
-  logic        [       QID_W-1:0]               head_report_qid;
+  logic        [   QID_ARG_W-1:0]               head_report_qid;
 
   // queue faults
   logic                                         qf_valid;
@@ -260,7 +260,7 @@ module sqs_tdn
       .i_hdone_ticket (hdone_entry.ticket[HTICKET_W-1:0]),
       .i_hdone_op     (hdone_entry.op),
       .i_hdone_result (hdone_entry.result),
-      .i_hdone_qid    (hdone_entry.qid),
+      .i_hdone_qid    (hdone_entry.qid[QID_W-1:0]),
       .o_hdone_valid  (o_hdone_valid),
       .i_hdone_ready  (i_hdone_ready),
       .o_hdone_ticket (o_hdone_ticket),
@@ -588,7 +588,7 @@ module sqs_tdn
         hdone_entry.ticket = slot_done_ticket[s];
         hdone_entry.op     = slot_done_op[s];
         hdone_entry.result = slot_done_result[s];
-        hdone_entry.qid    = slot_done_qid[s];
+        hdone_entry.qid    = QID_ARG_W'(slot_done_qid[s]);
       end
     end
   end
@@ -603,7 +603,7 @@ module sqs_tdn
         done_entry.ticket = slot_done_ticket[s];
         done_entry.op     = slot_done_op[s];
         done_entry.result = slot_done_result[s];
-        done_entry.qid    = slot_done_qid[s];
+        done_entry.qid    = QID_ARG_W'(slot_done_qid[s]);
       end
     end
   end

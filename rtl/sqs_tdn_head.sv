@@ -42,10 +42,10 @@ module sqs_tdn_head
     output logic   [   QID_W-1:0] o_cqid,
     output logic   [   CID_W-1:0] o_cid,
 
-    output logic                   o_report_req,
-    input  logic                   i_report_grant,
-    output fw_result_e             o_report_result,
-    output logic       [QID_W-1:0] o_report_qid,
+    output logic                       o_report_req,
+    input  logic                       i_report_grant,
+    output fw_result_e                 o_report_result,
+    output logic       [QID_ARG_W-1:0] o_report_qid,
 
     output logic            o_eng_rst_valid,
     input  logic            i_eng_rst_ready,
@@ -75,34 +75,34 @@ module sqs_tdn_head
     return op == OP_CREATE_SQ || op == OP_CREATE_CQ || op == OP_DELETE_SQ || op == OP_DELETE_CQ;
   endfunction
 
-  head_state_e                state_r;
-  head_state_e                state_nxt;
-  fw_op_e                     op_r;
-  logic        [TICKET_W-1:0] ticket_r;
-  logic        [   QID_W-1:0] sqid_r;
-  logic        [   QID_W-1:0] cqid_r;
-  logic        [   CID_W-1:0] cid_r;
-  logic        [    DE_W-1:0] de_r;
-  logic        [   QID_W-1:0] qid_r;
-  logic                       hw_r;
-  logic                       op_bad_r;
-  fw_result_e                 result_r;
-  fw_result_e                 result_nxt;
-  logic                       cre_sq;
-  logic                       cre_cq;
-  logic                       del_sq;
-  logic                       del_cq;
-  logic                       start;
-  logic                       decide;
-  logic                       sq_in_range_r;
-  logic                       sq_ok_r;
-  logic                       cq_ok_r;
-  logic                       eng_ok_r;
-  qstate_e                    sq_now_r;
-  qstate_e                    cq_now_r;
-  logic                       cq_busy_now_r;
-  logic        [   NUM_Q-1:0] bound_match_r;
-  logic                       bound_live_r;
+  head_state_e                 state_r;
+  head_state_e                 state_nxt;
+  fw_op_e                      op_r;
+  logic        [ TICKET_W-1:0] ticket_r;
+  logic        [    QID_W-1:0] sqid_r;
+  logic        [    QID_W-1:0] cqid_r;
+  logic        [    CID_W-1:0] cid_r;
+  logic        [     DE_W-1:0] de_r;
+  logic        [QID_ARG_W-1:0] qid_r;
+  logic                        hw_r;
+  logic                        op_bad_r;
+  fw_result_e                  result_r;
+  fw_result_e                  result_nxt;
+  logic                        cre_sq;
+  logic                        cre_cq;
+  logic                        del_sq;
+  logic                        del_cq;
+  logic                        start;
+  logic                        decide;
+  logic                        sq_in_range_r;
+  logic                        sq_ok_r;
+  logic                        cq_ok_r;
+  logic                        eng_ok_r;
+  qstate_e                     sq_now_r;
+  qstate_e                     cq_now_r;
+  logic                        cq_busy_now_r;
+  logic        [    NUM_Q-1:0] bound_match_r;
+  logic                        bound_live_r;
 
   assign decide = i_turn && i_decide_ok;
 
@@ -320,8 +320,8 @@ module sqs_tdn_head
       eng_ok_r      <= int'(i_cmd_eng) < NUM_DE;
       op_bad_r      <= i_cmd_hw && !hw_op_ok(i_cmd_op);
       case (i_cmd_op)
-        OP_CREATE_CQ, OP_DELETE_CQ: qid_r <= i_cmd_cqid[QID_W-1:0];
-        OP_CREATE_SQ, OP_DELETE_SQ, OP_ABORT: qid_r <= i_cmd_sqid[QID_W-1:0];
+        OP_CREATE_CQ, OP_DELETE_CQ: qid_r <= i_cmd_cqid;
+        OP_CREATE_SQ, OP_DELETE_SQ, OP_ABORT: qid_r <= i_cmd_sqid;
         default: qid_r <= '0;
       endcase
     end
