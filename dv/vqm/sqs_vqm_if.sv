@@ -119,6 +119,12 @@ interface sqs_vqm_if
   logic                          i_evs_tag_valid;
   logic [sqs_pkg::TAG_W-1:0]     i_evs_tag;
 
+  // testbench controls of the hardware command and done ports, see tb_vqm
+  bit                            hcmd_paced = 1'b0;
+  bit                            hcmd_gate = 1'b1;
+  bit                            hdone_gate = 1'b1;
+  logic                          hcmd_held;
+
   int                            assert_errors = 0;
   bit                            reset_seen = 1'b0;
   logic                          rst_n_d1;

@@ -18,6 +18,29 @@ module tb_vqm;
   sqs_eru_if eif (.i_clk(clk));
   sqs_vqm_if vif (.i_clk(clk));
 
+  // A paced hardware command port takes each command of sqs_vqm into a one-entry slot
+  // in the cycles that the test opens, and offers it to sqs_eru from there, so that
+  // sqs_eru still sees a command held until it is taken. The test switches pacing only
+  // while the slot is empty.
+  fw_op_e hcmd_op;
+  logic [HTICKET_W-1:0] hcmd_ticket;
+  logic [PQ_W-1:0] hcmd_sqid;
+  logic [PQ_W-1:0] hcmd_cqid;
+
+  always @(posedge clk) begin
+    if (!eif.i_rst_n) begin
+      vif.hcmd_held <= 1'b0;
+    end else if (vif.hcmd_paced && vif.o_hcmd_valid && vif.i_hcmd_ready) begin
+      vif.hcmd_held <= 1'b1;
+      hcmd_op <= vif.o_hcmd_op;
+      hcmd_ticket <= vif.o_hcmd_ticket;
+      hcmd_sqid <= vif.o_hcmd_sqid;
+      hcmd_cqid <= vif.o_hcmd_cqid;
+    end else if (vif.hcmd_held && eif.o_hcmd_ready) begin
+      vif.hcmd_held <= 1'b0;
+    end
+  end
+
   // the block sits between the host and the PF registers, between o_cqe and the CQ
   // post engine, and on the queue manager ports of sqs_eru
   assign vif.i_rst_n = eif.i_rst_n;
@@ -37,18 +60,18 @@ module tb_vqm;
   assign vif.i_gfence = eif.o_gfence;
   assign vif.i_adm_sq_size = eif.o_adm_sq_size;
   assign vif.i_adm_cq_size = eif.o_adm_cq_size;
-  assign eif.i_hcmd_valid = vif.o_hcmd_valid;
-  assign eif.i_hcmd_op = vif.o_hcmd_op;
-  assign eif.i_hcmd_ticket = vif.o_hcmd_ticket;
-  assign eif.i_hcmd_sqid = vif.o_hcmd_sqid;
-  assign eif.i_hcmd_cqid = vif.o_hcmd_cqid;
-  assign vif.i_hcmd_ready = eif.o_hcmd_ready;
-  assign vif.i_hdone_valid = eif.o_hdone_valid;
+  assign eif.i_hcmd_valid = vif.hcmd_paced ? vif.hcmd_held : vif.o_hcmd_valid;
+  assign eif.i_hcmd_op = vif.hcmd_paced ? hcmd_op : vif.o_hcmd_op;
+  assign eif.i_hcmd_ticket = vif.hcmd_paced ? hcmd_ticket : vif.o_hcmd_ticket;
+  assign eif.i_hcmd_sqid = vif.hcmd_paced ? hcmd_sqid : vif.o_hcmd_sqid;
+  assign eif.i_hcmd_cqid = vif.hcmd_paced ? hcmd_cqid : vif.o_hcmd_cqid;
+  assign vif.i_hcmd_ready = vif.hcmd_paced ? (vif.hcmd_gate && !vif.hcmd_held) : eif.o_hcmd_ready;
+  assign vif.i_hdone_valid = eif.o_hdone_valid && vif.hdone_gate;
   assign vif.i_hdone_ticket = eif.o_hdone_ticket;
   assign vif.i_hdone_op = eif.o_hdone_op;
   assign vif.i_hdone_qid = eif.o_hdone_qid;
   assign vif.i_hdone_result = eif.o_hdone_result;
-  assign eif.i_hdone_ready = vif.o_hdone_ready;
+  assign eif.i_hdone_ready = vif.o_hdone_ready && vif.hdone_gate;
   assign vif.i_ctrl_state = eif.o_ctrl_state;
   assign vif.i_q_clear = eif.o_q_clear;
   assign vif.i_cq_busy = eif.o_cq_busy;

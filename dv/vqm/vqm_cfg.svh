@@ -17,6 +17,7 @@ class vqm_cfg extends sqs_tb_cfg;
   int unsigned drop_permille;
   int unsigned bad_epoch_permille;
   int unsigned grant_read_latency;
+  int unsigned fetch_period;
 
   constraint c_vqm {
     hw_gap_pct inside {[0 : 50]};
@@ -53,6 +54,7 @@ class vqm_cfg extends sqs_tb_cfg;
     drop_permille = 0;
     bad_epoch_permille = 0;
     grant_read_latency = 0;
+    fetch_period = 0;
   endfunction
 
   function string describe_vqm();

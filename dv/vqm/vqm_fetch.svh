@@ -294,6 +294,9 @@ class vqm_fetch extends sqs_engine_base;
     end
 
     fetch_ready = rng.percent(vcfg.fetch_ready_pct);
+    if (vcfg.fetch_period > 0) begin
+      fetch_ready = now % vcfg.fetch_period == 0;
+    end
     qctl_ready = !erst_req && rng.percent(cfg.qctl_ready_pct);
     vqm.i_fetch_ready <= fetch_ready;
     vqm.i_fret_valid <= fret_valid;

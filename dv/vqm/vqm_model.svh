@@ -567,6 +567,7 @@ class vqm_model;
       pq_open[q] = 0;
     end
     enable_step[f] = 0;
+    cfs_forced[f] = 0;
     resets_done[f]++;
     set_state(f, target);
   endfunction
@@ -598,7 +599,7 @@ class vqm_model;
       bit ack = (state[f] == FN_FLR_DONE);
       bit seen_cfs = vif.o_vf_csts_cfs[f-1];
       if (cfs_forced[f] && state[f] == FN_RESETTING) begin
-        cfs = seen_cfs;
+        cfs = 1'b1;
       end
       if (vif.o_vf_csts_rdy[f-1] !== rdy || seen_cfs !== cfs || vif.o_vf_csts_shst[f-1] !== shst
           || vif.o_vf_flr_ack[f-1] !== ack) begin
@@ -632,8 +633,8 @@ class vqm_model;
           for (int f = 1; f < NUM_FN; f++) begin
             online[f] = 0;
             if (cc[f][0]) begin
-              cfs_forced[f] = 1;
               trigger(f, RC_OFFLINE);
+              cfs_forced[f] = state[f] == FN_RESETTING;
             end
             uncertain_until[f] = cycle + 4;
           end

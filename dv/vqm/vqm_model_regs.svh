@@ -78,7 +78,7 @@
         end
         expect_err(refuse, slverr, what);
         if (!refuse && !slverr) begin
-          base[f] = new_base;
+          base[f] = (new_count == 0) ? 0 : new_base;
           count[f] = new_count;
         end
       end

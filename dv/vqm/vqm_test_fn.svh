@@ -240,3 +240,338 @@ class vqm_test_fn_min_write extends vqm_test;
     drain();
   endtask
 endclass
+
+// teardowns of four VFs taken offline together share a paced hardware command port in turn
+class vqm_test_fn_teardown_paced extends vqm_test;
+  localparam int VFS = 4;
+  localparam int IO = 3;
+  localparam int LAG = NUM_PQ + NUM_FN + 8;
+  localparam int DEPTH = 4;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  // the teardown of the VF has a delete to send, as the model sees it
+  function bit has_delete(int fn);
+    bit sq_any = 0;
+    bit sq_left = 0;
+    bit cq_left = 0;
+    if (env.model.state[fn] != FN_RESETTING) begin
+      return 0;
+    end
+    for (int q = env.model.base[fn]; q < env.model.base[fn] + env.model.count[fn]; q++) begin
+      sq_any |= env.model.sq_live[q];
+      sq_left |= env.model.sq_live[q] && !env.model.sq_dying[q];
+      cq_left |= env.model.cq_live[q] && !env.model.cq_dying[q];
+    end
+    if (sq_any) begin
+      return sq_left;
+    end
+    return cq_left && env.model.inflight[fn] == 0 && !env.model.range_busy(fn);
+  endfunction
+
+  // Between two commands of one VF, every other VF that waited with a command all the
+  // while must have sent one too. A VF waits once it has sent a delete of the kind it
+  // still has to send, or once the model has seen it with a delete to send for LAG cycles.
+  // A command may have been chosen up to DEPTH commands before it reaches the port, so the
+  // second rule looks at the port DEPTH commands before the first of the two. LAG covers
+  // the time the reset engine takes to find a VF's next step, which the specification
+  // does not bound.
+  function void check_turns(int period, int fns[$], int ops[$], longint at[$], longint since[$][VFS+1]);
+    int left_sq[VFS+1];
+    int left_cq[VFS+1];
+    int sent_sq[VFS+1];
+    int sent_cq[VFS+1];
+    int last[VFS+1];
+    int errors = 0;
+    string text = "";
+    for (int f = 1; f <= VFS; f++) begin
+      left_sq[f] = IO + 1;
+      left_cq[f] = IO + 1;
+      sent_sq[f] = -1;
+      sent_cq[f] = -1;
+      last[f] = -1;
+    end
+    foreach (fns[i]) begin
+      text = {text, $sformatf(" %0d%s", fns[i], (ops[i] == OP_DELETE_SQ) ? "s" : "c")};
+    end
+    $display("fn_teardown_paced: P = %0d, deletes by VF (s SQ, c CQ):%s", period, text);
+    foreach (fns[i]) begin
+      int v = fns[i];
+      if (last[v] >= 0) begin
+        for (int w = 1; w <= VFS; w++) begin
+          bit waiting = (sent_sq[w] >= 0 && sent_sq[w] < last[v] && left_sq[w] > 0)
+              || (sent_cq[w] >= 0 && sent_cq[w] < last[v] && left_cq[w] > 0)
+              || (last[v] >= DEPTH && since[i][w] >= 0 && since[i][w] + LAG <= at[last[v] - DEPTH]);
+          bit served = 0;
+          for (int k = last[v] + 1; k < i; k++) begin
+            served |= fns[k] == w;
+          end
+          if (w != v && waiting && !served && errors++ < 8) begin
+            sqs_tb_log::error($sformatf("P = %0d: delete %0d goes to VF %0d again while VF %0d waits with a command",
+                                        period, i, v, w));
+          end
+        end
+      end
+      if (ops[i] == OP_DELETE_SQ) begin
+        left_sq[v]--;
+        sent_sq[v] = (sent_sq[v] < 0) ? i : sent_sq[v];
+      end else begin
+        left_cq[v]--;
+        sent_cq[v] = (sent_cq[v] < 0) ? i : sent_cq[v];
+      end
+      last[v] = i;
+    end
+    for (int f = 1; f <= VFS; f++) begin
+      if (left_sq[f] != 0 || left_cq[f] != 0) begin
+        sqs_tb_log::error($sformatf("P = %0d: VF %0d sent %0d DELETE_SQ and %0d DELETE_CQ, expected %0d each", period,
+                                    f, IO + 1 - left_sq[f], IO + 1 - left_cq[f], IO + 1));
+      end
+    end
+  endfunction
+
+  task wait_slot_empty();
+    while (env.vif.hcmd_held === 1'b1 || env.vif.o_hcmd_valid === 1'b1) begin
+      env.wait_cycles(1);
+    end
+  endtask
+
+  task round(int period);
+    int fns[$];
+    int ops[$];
+    longint at[$];
+    longint since[$][VFS+1];
+    longint ready_since[VFS+1] = '{default: -1};
+    bit stop = 0;
+    wait_slot_empty();
+    env.vif.hcmd_gate <= 1'b0;
+    env.vif.hcmd_paced <= 1'b1;
+    env.wait_cycles(2);
+    for (int f = 1; f <= VFS; f++) begin
+      env.vfw.write_ok(fn_reg(f, FN_ONLINE), 32'h0);
+      env.fn_hosts[f].forget();
+    end
+    fork
+      begin
+        env.wait_cycles(50);
+        for (int c = 0; !stop; c++) begin
+          env.vif.hcmd_gate <= c % period == 0;
+          @(posedge env.vif.i_clk);
+        end
+      end
+      while (!stop) begin
+        @(posedge env.vif.i_clk);
+        for (int f = 1; f <= VFS; f++) begin
+          if (!has_delete(f)) begin
+            ready_since[f] = -1;
+          end else if (ready_since[f] < 0) begin
+            ready_since[f] = env.cycle;
+          end
+        end
+        if (env.vif.o_hcmd_valid && env.vif.i_hcmd_ready) begin
+          int f = env.model.owner((env.vif.o_hcmd_op == OP_DELETE_SQ) ? env.vif.o_hcmd_sqid : env.vif.o_hcmd_cqid);
+          if (f >= 1 && f <= VFS && env.vif.o_hcmd_op inside {OP_DELETE_SQ, OP_DELETE_CQ}) begin
+            fns.push_back(f);
+            ops.push_back(env.vif.o_hcmd_op);
+            at.push_back(env.cycle);
+            since.push_back(ready_since);
+            $display("fn_teardown_paced: cycle %0d delete %0d to VF %0d, VFs 1 to 4 with a delete since %0d %0d %0d %0d",
+                     env.cycle, fns.size() - 1, f, ready_since[1], ready_since[2], ready_since[3], ready_since[4]);
+          end
+        end
+      end
+      begin
+        for (int f = 1; f <= VFS; f++) begin
+          expect_state(f, FN_FAILED);
+        end
+        stop = 1;
+      end
+    join
+    env.vif.hcmd_gate <= 1'b1;
+    wait_slot_empty();
+    env.vif.hcmd_paced <= 1'b0;
+    check_turns(period, fns, ops, at, since);
+  endtask
+
+  task restart();
+    for (int f = 1; f <= VFS; f++) begin
+      env.vfw.write_ok(fn_reg(f, FN_ONLINE), 32'h1);
+      enable_vf(f);
+      for (int v = 1; v <= IO; v++) begin
+        create_io(f, v, 31, 31);
+      end
+    end
+  endtask
+
+  virtual task body();
+    if (NUM_VF < VFS || NUM_PQ < (VFS + 1) * (IO + 1)) begin
+      sqs_tb_log::error("the test needs four VFs with four PQs each");
+      return;
+    end
+    standard_setup(VFS, IO);
+    start_traffic();
+    env.wait_cycles(1000);
+    foreach (env.fn_hosts[f]) begin
+      env.fn_hosts[f].traffic_on = 1'b0;
+    end
+    env.wait_cycles(3000);
+    round(4);
+    restart();
+    round(5 + rng.below(4));
+    drain();
+  endtask
+endclass
+
+// CSTS.CFS of every enabled VF when the controller of sqs_eru becomes fatal or resets
+class vqm_test_fatal_cfs extends vqm_test;
+  localparam int BOUND = 1;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  virtual function void configure();
+    cfg.read_weight = 0;
+    cfg.write_weight = 0;
+    cfg.none_weight = 1;
+    cfg.cpl_delay_max = 2500;
+    cfg.msix_pct = 0;
+  endfunction
+
+  task wait_model_state(int fn, fn_state_e want, int limit = 20000);
+    for (int cycles = 0; cycles < limit && env.model.state[fn] != want; cycles++) begin
+      env.wait_cycles(1);
+    end
+    if (env.model.state[fn] != want) begin
+      sqs_tb_log::error($sformatf("VF %0d did not reach %s", fn, want.name()));
+    end
+  endtask
+
+  // VF 1 READY with I/O, 2 in SHN_WAIT with commands in flight, 3 in ENABLING with the
+  // done of its admin CQ create held, 4 in SHN_DONE and 5 in FAILED, each with CC.EN 1
+  task set_states();
+    env.fn_hosts[3].write_cc(32'h0);
+    env.fn_hosts[3].forget();
+    expect_state(3, FN_DISABLED);
+    env.fn_hosts[4].write_cc(32'h0000_8001);
+    env.fn_hosts[4].forget();
+    expect_state(4, FN_SHN_DONE);
+    env.vfw.write_ok(fn_reg(5, FN_ONLINE), 32'h0);
+    env.fn_hosts[5].forget();
+    expect_state(5, FN_FAILED);
+    start_traffic(0, 2);
+    env.wait_cycles(1500);
+    stop_traffic(2);
+    env.fn_hosts[2].write_cc(32'h0000_4001);
+    wait_model_state(2, FN_SHN_WAIT);
+    while (env.eif.o_hdone_valid === 1'b1) begin
+      env.wait_cycles(1);
+    end
+    env.vif.hdone_gate <= 1'b0;
+    env.fn_hosts[3].set_admin(vf_asqs, vf_acqs, admin_address(3, 0), admin_address(3, 1));
+    env.fn_hosts[3].write_cc(32'h0000_0001);
+    wait_model_state(3, FN_ENABLING);
+    for (int cycles = 0; cycles < 1000 && env.model.enable_out[3] == 0; cycles++) begin
+      env.wait_cycles(1);
+    end
+    env.wait_cycles(10);
+    for (int f = 1; f <= 5; f++) begin
+      $display("fatal_cfs: VF %0d in %s with %0d commands in flight", f, env.model.state[f].name(),
+               env.model.inflight[f]);
+    end
+    if (env.model.state[1] != FN_READY || env.model.state[2] != FN_SHN_WAIT || env.model.inflight[2] == 0
+        || env.model.state[3] != FN_ENABLING || env.model.state[4] != FN_SHN_DONE
+        || env.model.state[5] != FN_FAILED) begin
+      sqs_tb_log::error("the VFs are not in the states of the case");
+    end
+  endtask
+
+  // CFS of every VF with CC.EN 1 from the cycle after the controller shows a state other than
+  // READY, SHN_WAIT and SHN_DONE, held for hold cycles
+  task expect_cfs(string what, int hold);
+    bit [NUM_VF-1:0] enabled = '0;
+    ctrl_state_e state;
+    int cycles = 0;
+    int wrong = 0;
+    for (int f = 1; f <= NUM_VF; f++) begin
+      enabled[f-1] = env.model.cc[f][0];
+    end
+    while (env.vif.i_ctrl_state inside {CST_READY, CST_SHN_WAIT, CST_SHN_DONE} && cycles < 5000) begin
+      @(posedge env.vif.i_clk);
+      cycles++;
+    end
+    state = env.vif.i_ctrl_state;
+    $display("fatal_cfs: %s, controller %s at cycle %0d, VFs with CC.EN 1: 0x%0h", what, state.name(), env.cycle,
+             enabled);
+    for (int c = 1; c <= BOUND + hold; c++) begin
+      @(posedge env.vif.i_clk);
+      if (c >= BOUND && (env.vif.o_vf_csts_cfs & enabled) != enabled) begin
+        if (wrong == 0) begin
+          state = env.vif.i_ctrl_state;
+          sqs_tb_log::error($sformatf("%s: CSTS.CFS 0x%0h %0d cycles after the controller left the running states (now %s), expected 0x%0h set",
+                                      what, env.vif.o_vf_csts_cfs, c, state.name(), enabled));
+        end
+        wrong++;
+      end
+    end
+    if (wrong > 0) begin
+      $display("fatal_cfs: %s: CSTS.CFS short in %0d of %0d cycles", what, wrong, hold + 1);
+    end
+  endtask
+
+  task recover();
+    foreach (env.fn_hosts[f]) begin
+      env.fn_hosts[f].traffic_on = 1'b0;
+    end
+    env.fn_hosts[0].write_cc(32'h0);
+    foreach (env.fn_hosts[f]) begin
+      env.fn_hosts[f].forget();
+    end
+  endtask
+
+  virtual task body();
+    int vfs = 5;
+    int stay;
+    if (NUM_VF < vfs) begin
+      sqs_tb_log::error("the test needs five VFs");
+      return;
+    end
+    standard_setup(vfs, 1);
+
+    // a parity flag of the PCIe core is controller-fatal
+    set_states();
+    stay = 200 + rng.below(401);
+    fork
+      begin
+        env.eif.i_par_err[NUM_PAR-1] <= 1'b1;
+        env.wait_cycles(2);
+        env.eif.i_par_err[NUM_PAR-1] <= 1'b0;
+      end
+      expect_cfs("FATAL", stay);
+    join
+    if (env.vif.i_ctrl_state != CST_FATAL) begin
+      sqs_tb_log::error($sformatf("controller in state %0d after the parity error", env.vif.i_ctrl_state));
+    end
+    env.vif.hdone_gate <= 1'b1;
+    fork
+      recover();
+      expect_cfs("RESETTING after FATAL", 200);
+    join
+    env.wait_cycles(3000);
+
+    // the same states again, then a controller reset from READY
+    standard_setup(vfs, 1, 31, 31, 1'b0);
+    set_states();
+    fork
+      recover();
+      expect_cfs("RESETTING", 300);
+    join
+    env.vif.hdone_gate <= 1'b1;
+    env.wait_cycles(3000);
+    standard_setup(vfs, 1, 31, 31, 1'b0);
+    start_traffic();
+    env.wait_cycles(2000);
+    drain();
+  endtask
+endclass

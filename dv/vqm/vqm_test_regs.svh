@@ -212,3 +212,75 @@ class vqm_test_rst_n extends vqm_test;
     drain();
   endtask
 endclass
+
+// range, minimum and cap writes to quiet VFs at every cycle from the first after i_rst_n
+class vqm_test_reset_first_writes extends vqm_test;
+  localparam int LAST = 35;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  // The write is queued before the edge at which the APB driver starts it, so its setup
+  // phase is sampled by edge delay + 2 after the one that drives i_rst_n high, the second
+  // edge that samples it high at delay 0.
+  task write_after_reset(int fn, bit [11:0] offset, bit [31:0] data, bit [31:0] readback, int delay,
+                         ref int refused, ref int last_refused);
+    sqs_req req;
+    bit [31:0] value;
+    bit err;
+    @(posedge env.vif.i_clk);
+    env.eif.i_rst_n <= 1'b0;
+    repeat (3) @(posedge env.vif.i_clk);
+    env.eif.i_rst_n <= 1'b1;
+    repeat (delay) @(posedge env.vif.i_clk);
+    @(negedge env.vif.i_clk);
+    req = env.vfw.post(1'b1, fn_reg(fn, offset), data);
+    env.vfw.wait_req(req);
+    env.vfw.read(fn_reg(fn, offset), value, err);
+    if (req.err || value != readback) begin
+      refused++;
+      last_refused = delay + 2;
+      if (refused == 1) begin
+        sqs_tb_log::error($sformatf("VF %0d 0x%02h write of 0x%0h with its setup phase %0d cycles after i_rst_n: PSLVERR %b, reads 0x%0h",
+                                    fn, offset, data, delay + 2, req.err, value));
+      end
+    end
+  endtask
+
+  // the model reports each refused write too, so the error limit is raised to see them all
+  virtual task body();
+    int fns[$];
+    int refused = 0;
+    fns.push_back((NUM_VF < 7) ? NUM_VF : 7);
+    if (NUM_VF > fns[0]) begin
+      fns.push_back(NUM_VF);
+    end
+    sqs_tb_log::limit = 2 * LAST * 3 * fns.size() + 20;
+    env.apply_reset();
+    env.vfw.polling = 1'b0;
+    foreach (fns[i]) begin
+      int count = 0;
+      int last = -1;
+      for (int delay = 0; delay < LAST; delay++) begin
+        write_after_reset(fns[i], FN_CAP, 32'd100, 32'd100, delay, count, last);
+        write_after_reset(fns[i], FN_MIN, 32'd10, 32'd10, delay, count, last);
+        write_after_reset(fns[i], FN_RANGE, 32'h0000_0003, 32'h0, delay, count, last);
+      end
+      if (count > 0) begin
+        $display("reset_first_writes: VF %0d: %0d of %0d writes refused, the last with its setup phase %0d cycles after i_rst_n",
+                 fns[i], count, 3 * LAST, last);
+      end else begin
+        $display("reset_first_writes: VF %0d: every write taken", fns[i]);
+      end
+      refused += count;
+    end
+    sqs_tb_log::limit = 20;
+    env.vfw.polling = 1'b1;
+    env.apply_reset();
+    standard_setup(1, 1);
+    start_traffic();
+    env.wait_cycles(1000);
+    drain();
+  endtask
+endclass

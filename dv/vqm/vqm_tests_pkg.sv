@@ -32,6 +32,7 @@ package vqm_tests_pkg;
   `include "vqm_test_fn.svh"
   `include "vqm_test_meet.svh"
   `include "vqm_test_review.svh"
+  `include "vqm_test_sched.svh"
   `include "vqm_test_random.svh"
   `include "vqm_test_targets.svh"
 
@@ -43,6 +44,12 @@ package vqm_tests_pkg;
     vqm_test_vf_states vf_states;
     vqm_test_fn_fatal_ctrl_reset fn_fatal_ctrl_reset;
     vqm_test_fn_min_write fn_min_write;
+    vqm_test_fn_teardown_paced fn_teardown_paced;
+    vqm_test_fatal_cfs fatal_cfs;
+    vqm_test_reset_first_writes reset_first_writes;
+    vqm_test_sched_paced sched_paced;
+    vqm_test_sq_cq_absent sq_cq_absent;
+    vqm_test_fn_min_pool fn_min_pool;
     vqm_test_meet meet;
     vqm_test_review review;
     vqm_test_random random_test;
@@ -86,6 +93,30 @@ package vqm_tests_pkg;
       "fn_min_write": begin
         fn_min_write = new(name);
         return fn_min_write;
+      end
+      "fn_teardown_paced": begin
+        fn_teardown_paced = new(name);
+        return fn_teardown_paced;
+      end
+      "fatal_cfs": begin
+        fatal_cfs = new(name);
+        return fatal_cfs;
+      end
+      "reset_first_writes": begin
+        reset_first_writes = new(name);
+        return reset_first_writes;
+      end
+      "sched_paced": begin
+        sched_paced = new(name);
+        return sched_paced;
+      end
+      "sq_cq_absent": begin
+        sq_cq_absent = new(name);
+        return sq_cq_absent;
+      end
+      "fn_min_pool": begin
+        fn_min_pool = new(name);
+        return fn_min_pool;
       end
       "random": begin
         random_test = new(name);
