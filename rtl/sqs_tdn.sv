@@ -588,7 +588,8 @@ module sqs_tdn
         hdone_entry.ticket = slot_done_ticket[s];
         hdone_entry.op     = slot_done_op[s];
         hdone_entry.result = slot_done_result[s];
-        hdone_entry.qid    = QID_ARG_W'(slot_done_qid[s]);
+        hdone_entry.qid    = '0;
+        hdone_entry.qid[QID_W-1:0] = slot_done_qid[s];
       end
     end
   end
@@ -603,7 +604,8 @@ module sqs_tdn
         done_entry.ticket = slot_done_ticket[s];
         done_entry.op     = slot_done_op[s];
         done_entry.result = slot_done_result[s];
-        done_entry.qid    = QID_ARG_W'(slot_done_qid[s]);
+        done_entry.qid    = '0;
+        done_entry.qid[QID_W-1:0] = slot_done_qid[s];
       end
     end
   end

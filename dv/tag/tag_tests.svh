@@ -1153,6 +1153,104 @@ class tag_limit_test extends tag_test;
   endtask
 endclass
 
+// walk steps share the main lane with completion requests that race the walk at its list head
+class tag_turn_test extends tag_test;
+  localparam int SLACK = 4;
+
+  function new(tag_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  task fill(int sqid, int count);
+    repeat (count) begin
+      void'(env.fetch.push(sqid, env.fetch.free_cid(sqid), env.qctx.epoch[sqid], 1'b0));
+    end
+    settle();
+  endtask
+
+  // Every raced command has its completion request waiting at the port in list order, so the
+  // main lane has a request besides the walks in every cycle. Each step a delete walk keeps
+  // aborts a QUEUED tag, so the walk's wins are its releases.
+  task race(int raced_sqid, int other_sqid, output int rest_takes, output int raced_wins,
+            output int other_wins);
+    longint start = env.shared.cycle;
+    rest_takes = 0;
+    raced_wins = 0;
+    other_wins = 0;
+    foreach (env.cp.cmds[i]) begin
+      if (env.cp.cmds[i].sqid == raced_sqid) begin
+        void'(env.cp.cpl(env.cp.cmds[i], env.cp.pick_status()));
+      end
+    end
+    env.teardown.start(0, raced_sqid, 1'b0, 0, CAUSE_SQ_DELETED);
+    if (other_sqid >= 0) begin
+      env.teardown.start(1, other_sqid, 1'b0, 0, CAUSE_QUEUE_FAULT);
+    end
+    while (env.teardown.slot_walking[0] && env.shared.cycle - start < 2000) begin
+      env.tick();
+      rest_takes += env.now.cpl_valid && env.now.cpl_ready;
+      raced_wins += env.now.rel_valid && env.now.rel_ready
+          && env.now.rel_cause == int'(CAUSE_SQ_DELETED);
+      other_wins += env.now.rel_valid && env.now.rel_ready
+          && env.now.rel_cause == int'(CAUSE_QUEUE_FAULT);
+      expect_true(!env.now.abt_ready, "an abort was taken during the race");
+    end
+    expect_true(!env.teardown.slot_walking[0], "raced walk did not end");
+    if (other_sqid >= 0) begin
+      expect_true(env.teardown.slot_walking[1], "second walk ended before the raced one");
+    end
+
+    // releases of the raced walk's last steps are still on their way
+    repeat (8) begin
+      env.tick();
+      raced_wins += env.now.rel_valid && env.now.rel_ready
+          && env.now.rel_cause == int'(CAUSE_SQ_DELETED);
+    end
+    while (env.teardown.slot_walking[1] && env.shared.cycle - start < 4000) begin
+      env.tick();
+    end
+    env.teardown.slot_busy[0] = 1'b0;
+    env.teardown.slot_busy[1] = 1'b0;
+    settle();
+    log.note($sformatf(
+             "%0d completion requests taken, %0d and %0d walk steps kept",
+             rest_takes,
+             raced_wins,
+             other_wins
+             ));
+  endtask
+
+  task body();
+    int rest_takes;
+    int raced_wins;
+    int other_wins;
+    env.reset();
+    env.all_ready(1'b1);
+
+    // one walk: between two completion requests the walk must win once
+    fill(sq(1), 24);
+    race(sq(1), -1, rest_takes, raced_wins, other_wins);
+    expect_true(
+        rest_takes <= raced_wins + SLACK, $sformatf(
+        "%0d completion requests taken while one walk kept %0d steps", rest_takes, raced_wins));
+    clean();
+
+    // two walks: the raced walk keeps its turn among the walks after a dropped step
+    fill(sq(1), 16);
+    fill(sq(2), 32);
+    race(sq(1), sq(2), rest_takes, raced_wins, other_wins);
+    expect_true(rest_takes <= raced_wins + other_wins + SLACK, $sformatf(
+                "%0d completion requests taken while two walks kept %0d steps",
+                rest_takes,
+                raced_wins + other_wins
+                ));
+    expect_true(other_wins <= raced_wins + SLACK, $sformatf(
+                "raced walk kept %0d steps while the other walk kept %0d", raced_wins, other_wins));
+    clean();
+    env.drain();
+  endtask
+endclass
+
 class tag_runner;
   virtual tag_if vif;
   string name;
@@ -1184,6 +1282,10 @@ class tag_runner;
       end
       "walk_cursor": begin
         tag_cursor_test test = new(env, name);
+        return test;
+      end
+      "walk_turn": begin
+        tag_turn_test test = new(env, name);
         return test;
       end
       "find_walk": begin
