@@ -844,7 +844,6 @@ package sqs_ref_pkg;
     bit nssro_clear_pending;
     int shn;
     longint shn_cycle;
-    longint gack_cycle;
     bit shn_silent;
     bit shn_done;
     bit fatal_definite;
@@ -852,6 +851,8 @@ package sqs_ref_pkg;
     bit fatal_seen;
     bit fatal_maybe;
     longint fatal_maybe_cycle;
+    longint irq_fatal_at;
+    longint irq_fatal_clear_at;
     bit en_exact;
     bit en_cancelled;
     bit en_gfence_low;
@@ -902,8 +903,6 @@ package sqs_ref_pkg;
     int hw_taken_now;
     longint hw_offer_at;
     bit last_hw;
-    longint cq_cqe_at[NUM_Q];
-    longint cq_maybe_until[NUM_Q];
     longint cq_zero_since[NUM_Q];
     longint qclear_from;
     longint qclear_to;
@@ -1012,11 +1011,12 @@ package sqs_ref_pkg;
       shn = 0;
       shn_silent = 0;
       shn_done = 0;
-      gack_cycle = -1;
       fatal_definite = 0;
       fatal_seen = 0;
       fatal_maybe = 0;
       fatal_maybe_cycle = -1000;
+      irq_fatal_at = -1;
+      irq_fatal_clear_at = -1;
       en_exact = 0;
       en_cancelled = 0;
       en_gfence_low = 0;
@@ -1063,8 +1063,6 @@ package sqs_ref_pkg;
       last_hw = 1;
       foreach (cq_zero_since[q]) begin
         cq_zero_since[q] = -1000;
-        cq_cqe_at[q] = -1000;
-        cq_maybe_until[q] = -1000;
       end
       qclear_from = -1;
       qclear_to = -1;
@@ -1092,10 +1090,6 @@ package sqs_ref_pkg;
       if (e < ENG_CQP) return 2;
       if (e == ENG_CQP) return 3;
       return 4;
-    endfunction
-
-    function int qid_of(logic [31:0] value);
-      return int'(value) & ((1 << QID_W) - 1);
     endfunction
 
     function bit near(longint cycle, int window);
@@ -1172,8 +1166,8 @@ package sqs_ref_pkg;
       sqs_ref_fw f = new();
       f.op = op;
       f.ticket = ticket;
-      f.sqid = qid_of(cmd_arg0[7:0]);
-      f.cqid = qid_of(cmd_arg0[15:8]);
+      f.sqid = int'(cmd_arg0[7:0]);
+      f.cqid = int'(cmd_arg0[15:8]);
       f.engine = int'(cmd_arg0[19:16]);
       f.cid = int'(cmd_arg1[15:0]);
       f.cycle = now;
@@ -1732,8 +1726,14 @@ package sqs_ref_pkg;
 
     // events that act
 
+    // IRQ_STATUS.FATAL is set in the third cycle after every controller-fatal event
+    function void fatal_irq();
+      irq_fatal_at = now;
+    endfunction
+
     function void raise_fatal(string why);
       if (seq_on) return;
+      fatal_irq();
       if (!fatal_definite) begin
         fatal_definite = 1;
         fatal_cycle = now;
@@ -1812,6 +1812,7 @@ package sqs_ref_pkg;
         case (a)
           12'h010: cmd_arg0 = wdata & 32'h000f_ffff;
           12'h014: cmd_arg1 = wdata & 32'h0000_ffff;
+          12'h030: if (wdata[2]) irq_fatal_clear_at = now;
           12'h034: irq_enable = wdata & 32'hf;
           12'h060: severity = (wdata & 32'hfff0_ffff) | 32'h000f_0000;
           12'h080: shn_timeout = wdata;
@@ -1851,6 +1852,11 @@ package sqs_ref_pkg;
         12'h010: expect_reg("CMD_ARG0", rdata, cmd_arg0);
         12'h014: expect_reg("CMD_ARG1", rdata, cmd_arg1);
         12'h020: if (rdata[31]) done_entry(int'(rdata[7:0]), int'(rdata[11:8]), int'(rdata[14:12]), int'(rdata[23:16]));
+        12'h030: begin
+          if (irq_fatal_at >= 0 && irq_fatal_clear_at <= irq_fatal_at && now > irq_fatal_at + 3 && !rdata[2])
+            error($sformatf("IRQ_STATUS reads 0x%0h, FATAL not set by the controller-fatal event of cycle %0d",
+                            rdata, irq_fatal_at));
+        end
         12'h034: expect_reg("IRQ_ENABLE", rdata, irq_enable);
         12'h060: expect_reg("SEVERITY", rdata, severity);
         12'h080: expect_reg("SHN_TIMEOUT", rdata, shn_timeout);
@@ -1892,7 +1898,6 @@ package sqs_ref_pkg;
     endfunction
 
     function void cq_fall(int cqid);
-      if (cqid <= NUM_IOQ && cq_maybe_until[cqid] > now + 2) cq_maybe_until[cqid] = now + 2;
       if (cqid > NUM_IOQ || cq_count[cqid] == 0) return;
       cq_count[cqid]--;
       note($sformatf("CQ %0d count %0d", cqid, cq_count[cqid]));
@@ -1904,11 +1909,9 @@ package sqs_ref_pkg;
       cq_fall(cqid);
     endfunction
 
-    // A completion taken in the cycle of the queue clear may count before or after the
-    // clear, so its CQ's bit may stay high until the next B or drop of the CQ.
+    // completions, B responses and drops of the cycle of the queue clear count before it
     function void clear_cq_counts(longint since);
       for (int q = 0; q < NUM_Q; q++) begin
-        if (cq_cqe_at[q] == now) cq_maybe_until[q] = now + 100000;
         if (cq_count[q] > 0 || cq_zero_since[q] < since) cq_zero_since[q] = since;
         cq_count[q] = 0;
       end
@@ -1918,9 +1921,12 @@ package sqs_ref_pkg;
       for (int q = 0; q < NUM_Q; q++) begin
         if (cq_count[q] > 0 && !lv.cq_busy[q] && !near(qclear_at, 3))
           error($sformatf("o_cq_busy[%0d] low with %0d completions unwritten", q, cq_count[q]));
-        if (cq_count[q] == 0 && lv.cq_busy[q] && now >= cq_zero_since[q] + 2 && now >= cq_maybe_until[q])
+        if (cq_count[q] == 0 && lv.cq_busy[q] && now >= cq_zero_since[q] + 2) begin
           error($sformatf("o_cq_busy[%0d] high %0d cycles after its count reached 0", q,
                           now - cq_zero_since[q]));
+          // once for each time the count reaches 0
+          cq_zero_since[q] = longint'(1) << 62;
+        end
       end
     endfunction
 
@@ -1932,7 +1938,7 @@ package sqs_ref_pkg;
                           seq_on ? seq_cycle : -1));
         qclear_seen = 1;
         qclear_at = now;
-        clear_cq_counts(now + 2);
+        clear_cq_counts(now);
         for (int q = 0; q < NUM_Q; q++) begin
           fevt_pend[q] = 0;
           fevt_may[q] = 0;
@@ -2580,9 +2586,8 @@ package sqs_ref_pkg;
       sqs_ref_cmd cands[$];
       if (cqid <= NUM_IOQ) begin
         cq_count[cqid]++;
-        cq_cqe_at[cqid] = now;
+        note($sformatf("CQ %0d count %0d", cqid, cq_count[cqid]));
       end
-      if (cqid <= NUM_IOQ) note($sformatf("CQ %0d count %0d", cqid, cq_count[cqid]));
       foreach (open_cmds[s])
       if (open_cmds[s].sqid == sqid && open_cmds[s].cid == cid) cands.push_back(open_cmds[s]);
       foreach (cands[i]) begin
@@ -2847,7 +2852,6 @@ package sqs_ref_pkg;
       fatal_definite = 0;
       fatal_seen = 0;
       fatal_maybe = 0;
-      gack_cycle = -1;
       ready = 0;
       note("controller reset done");
       if (seq_en_after && !seq_flr && !seq_nssr) begin
@@ -2900,7 +2904,6 @@ package sqs_ref_pkg;
 
       if (lv.gack != p.gack) gf_change = now;
       if (lv.gfence != p.gfence) gf_change = now;
-      if (lv.gack && !p.gack) gack_cycle = now;
       if (!lv.qctl_ready) qctl_stall++;
 
       // global fence
@@ -2970,7 +2973,6 @@ package sqs_ref_pkg;
           adm_known = 0;
         end
       end
-      if (lv.gfence && !p.gfence && gack_cycle < 0) gack_cycle = -1;
 
       // fatal
       if (lv.cfs && !p.cfs) begin
@@ -2991,10 +2993,18 @@ package sqs_ref_pkg;
 
       // shutdown
       if (lv.shst != p.shst) check_shst(lv, p);
-      if (shn == 1 && !shn_silent && gack_cycle >= 0 && gack_cycle >= shn_cycle &&
-          now - gack_cycle + 16 >= longint'(shn_timeout)) begin
+      // SHN_TIMEOUT counts from the CC write of a normal shutdown, and the abrupt handling
+      // then raises every quiesce request
+      if (shn == 1 && !shn_silent && !shn_done && now - shn_cycle + 16 >= longint'(shn_timeout)) begin
         shn_silent = 1;
         start_silent("shutdown timeout");
+      end
+      if (shn == 1 && !shn_done && !seq_on && !fatal_seen && !fatal_maybe && !fatal_definite &&
+          now == shn_cycle + longint'(shn_timeout) + 16) begin
+        for (int e = 0; e < NUM_ENG; e++)
+        if (!lv.qsc_req[e] && !engine_reset_asked(e))
+          error($sformatf("normal shutdown of cycle %0d: no quiesce request to engine %0d after SHN_TIMEOUT (%0d cycles)",
+                          shn_cycle, e, shn_timeout));
       end
 
       // nssro
@@ -3326,6 +3336,7 @@ package sqs_ref_pkg;
     endfunction
 
     function void parity(int source);
+      if (sev(EV_PARITY) != SEV_LOG) fatal_irq();
       if (sev(EV_PARITY) != SEV_LOG) raise_fatal($sformatf("parity error from source %0d", source));
     endfunction
 

@@ -19,6 +19,7 @@ package sqs_directed_tests_pkg;
   `include "sqs_test_vqm.svh"
   `include "sqs_test_waits.svh"
   `include "sqs_test_actions.svh"
+  `include "sqs_test_status.svh"
 
   function automatic sqs_test create_directed_test(string name);
     sqs_test test = create_teardown_test(name);
@@ -54,6 +55,9 @@ package sqs_directed_tests_pkg;
     end
     if (test == null) begin
       test = create_actions_test(name);
+    end
+    if (test == null) begin
+      test = create_status_test(name);
     end
     return test;
   endfunction

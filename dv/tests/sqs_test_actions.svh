@@ -382,6 +382,43 @@ class sqs_test_desc_check extends sqs_test_abort_base;
     return cmd;
   endfunction
 
+  // nothing waits on the main lane or is about to
+  function bit lane_empty();
+    foreach (env.cp.desc_queue[d]) begin
+      if (env.cp.desc_queue[d].size() > 0) return 1'b0;
+    end
+    return env.cp.cpl_queue.size() == 0 && vif.i_edone_valid == '0;
+  endfunction
+
+  // The main lane empties with no new commands, then fresh commands are fetched one at a time
+  // until one reads on RD0. No done report is taken from then on, so no completion follows,
+  // and the engines start the descriptors of a tag whose report they hold, so that no
+  // descriptor port stays busy.
+  task quiet_pick(output sqs_cmd victims[$]);
+    victims.delete();
+    env.fetch.generate_on = 1'b0;
+    for (int cycles = 0; cycles < 20000 && !lane_empty(); cycles++) begin
+      env.wait_cycles(1);
+    end
+    cfg.eng_tag_serial = 1'b0;
+    foreach (env.engines[i]) env.engines[i].hold_reports = 1'b1;
+    for (int cycles = 0; cycles < 4000 && victims.size() == 0; cycles++) begin
+      if (cycles % 16 == 0) void'(fetch_one(1 + (cycles / 16) % num_queues));
+      env.wait_cycles(1);
+      running(0, victims);
+    end
+    for (int cycles = 0; cycles < 100 && !(idle(cycle() - IDLE_BEFORE - 2, cycle()) && lane_empty()); cycles++) begin
+      env.wait_cycles(1);
+    end
+  endtask
+
+  function void resume();
+    if (!judge_end) return;
+    foreach (env.engines[i]) env.engines[i].hold_reports = 1'b0;
+    cfg.eng_tag_serial = 1'b1;
+    env.fetch.generate_on = 1'b1;
+  endfunction
+
   // The PROTO_BIND descriptor is followed by two the table drops. The first is taken in T+1,
   // before the hold, and the second in T+5 when every output stayed idle.
   task single(int attempt, output bit exact);
@@ -392,17 +429,11 @@ class sqs_test_desc_check extends sqs_test_abort_base;
     longint last;
     int port = 1 % NUM_DE;
     exact = 1'b0;
-    pick(1, victims);
-    if (victims.size() == 0) return;
-
-    // no new commands while the outputs settle, as long as the victim's burst lasts
-    if (judge_end) begin
-      env.fetch.generate_on = 1'b0;
-      for (int cycles = 0; cycles < 100 && !idle(cycle() - IDLE_BEFORE - 2, cycle()); cycles++) begin
-        env.wait_cycles(1);
-      end
-      env.fetch.generate_on = 1'b1;
-      if (probe.tag_open[victims[0].tag] == 0) return;
+    if (judge_end) quiet_pick(victims);
+    else pick(1, victims);
+    if (victims.size() == 0 || judge_end && probe.tag_open[victims[0].tag] == 0) begin
+      resume();
+      return;
     end
     inject_desc(victims[0], port, 0);
     inject_desc(unused_tag(victims[0], 2 * attempt), port, 1);
@@ -412,19 +443,24 @@ class sqs_test_desc_check extends sqs_test_abort_base;
       desc_cycles(port, victims[0].tag, victims[0].gen, mark, taken);
     end
     check(taken.size() == 1, "the descriptor for a tag bound to another engine was not taken");
-    if (taken.size() == 0) return;
+    if (taken.size() == 0) begin
+      resume();
+      return;
+    end
     wait_samples(taken[0] + 30);
     expect_low(1'b0, taken[0] + 2, taken[0] + 4, "PROTO_BIND");
     next = taken_at(1'b0, port, taken[0] + 1);
     last = (next < 0) ? -1 : taken_at(1'b0, port, next + 1);
-    $display("PROTO_BIND on port %0d: taken in cycle %0d, the two after it in T+%0d and T+%0d", port,
-             taken[0], next - taken[0], last - taken[0]);
+    $display("PROTO_BIND on port %0d: taken in cycle %0d, the two after it in T+%0d and T+%0d (outputs idle %0b, alone on the main lane %0b)",
+             port, taken[0], next - taken[0], last - taken[0], idle(taken[0] - IDLE_BEFORE, taken[0] + 5),
+             alone(1'b0, port, taken[0] + 1, taken[0] + 5));
     if (idle(taken[0] - IDLE_BEFORE, taken[0] + 5) && alone(1'b0, port, taken[0] + 1, taken[0] + 5)) begin
       exact = 1'b1;
       if (judge_end) check(next == taken[0] + 1 && last == taken[0] + 5, $sformatf(
             "PROTO_BIND with every output idle: the next descriptors taken in T+%0d and T+%0d, T+1 and T+5 expected (valid, ready:%s)",
             next - taken[0], last - taken[0], trace(1'b0, port, taken[0], taken[0] + 7)));
     end
+    resume();
     env.wait_cycles(300);
     check(released_with(victims[0].tag, victims[0].gen, CAUSE_DATA_ERR, taken[0]), $sformatf(
           "PROTO_BIND: tag %0d not released with cause DATA_ERR", victims[0].tag));
@@ -834,6 +870,133 @@ class sqs_test_done_busy extends sqs_test_abort_base;
   endtask
 endclass
 
+// The end of a PROTO_DONE hold when every output is idle: a done report taken in T finds a
+// burst of its tag open, and reports of two other engines wait from T+2. The first of them is
+// taken in T+6, the first cycle the done ports may be ready again, and the other one later,
+// as the main lane takes one request per cycle.
+class sqs_test_hold_end_busy extends sqs_test_done_busy;
+  localparam int IDLE_FIRST = 2 * NUM_DMA + 8;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  // a report at the head of engine e that raises no event: no error and no descriptor of its
+  // tag left on any engine
+  function bit quiet_head(int e, int victim_tag);
+    foreach (env.engines[e].reports[i]) begin
+      edone_t entry = env.engines[e].reports[i];
+      bit busy = entry.err || entry.tag == victim_tag || probe.tag_open[entry.tag] > 0;
+      foreach (env.engines[k]) begin
+        foreach (env.engines[k].running_descs[j]) if (env.engines[k].running_descs[j].tag == entry.tag) busy = 1'b1;
+        foreach (env.engines[k].waiting[j]) if (env.engines[k].waiting[j].tag == entry.tag) busy = 1'b1;
+      end
+      if (!busy) begin
+        env.engines[e].reports.delete(i);
+        env.engines[e].reports.push_front(entry);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task attempt(output bit exact);
+    int d;
+    int others[$];
+    sqs_cmd victims[$];
+    edone_t kept[$];
+    longint taken = -1;
+    longint first;
+    longint second;
+    bit hit = 1'b0;
+    exact = 1'b0;
+
+    foreach (env.engines[i]) env.engines[i].hold_reports = 1'b1;
+    env.fetch.generate_on = 1'b1;
+    prepare(1, d, victims);
+    env.fetch.generate_on = 1'b0;
+    if (d >= 0) begin
+      for (int e = 0; e < NUM_DE && others.size() < 2; e++) begin
+        if (e != d && !env.engines[e].edone_valid && quiet_head(e, victims[0].tag)) others.push_back(e);
+      end
+      for (int cycles = 0; cycles < 2000 && !idle(cycle() - IDLE_FIRST, cycle()); cycles++) begin
+        env.wait_cycles(1);
+      end
+    end
+    if (d < 0 || others.size() < 2 || probe.tag_open[victims[0].tag] == 0 || env.engines[d].edone_valid
+        || !idle(cycle() - IDLE_FIRST, cycle())) begin
+      $display("PROTO_DONE hold end: no setup (engine %0d, %0d other engines with a report)", d, others.size());
+    end else begin
+      // the victim's report alone on its engine, the other two let go after its take
+      while (env.engines[d].reports.size() > 1) kept.push_back(env.engines[d].reports.pop_back());
+      env.engines[d].hold_reports = 1'b0;
+      for (int cycles = 0; cycles < 200 && !hit; cycles++) begin
+        @(posedge vif.i_clk);
+        hit = vif.i_edone_valid[d] && vif.o_edone_ready[d] && vif.i_edone_tag[d] == victims[0].tag;
+      end
+      #0.1;
+      if (hit) taken = cycle();
+      foreach (others[i]) env.engines[others[i]].hold_reports = 1'b0;
+      env.engines[d].hold_reports = 1'b1;
+      if (taken >= 0) begin
+        wait_samples(taken + 12);
+        first = taken_at(1'b1, others[0], taken + 1);
+        second = taken_at(1'b1, others[1], taken + 1);
+        if (second >= 0 && (first < 0 || second < first)) begin
+          longint swap = first;
+          first = second;
+          second = swap;
+        end
+        $display("PROTO_DONE: tag %0d taken on port %0d in cycle %0d, reports of ports %0d and %0d taken in T+%0d and T+%0d",
+                 victims[0].tag, d, taken, others[0], others[1], first - taken, second - taken);
+        check(history[taken].edone_taken[d] && history[taken].edone_tag[d] == victims[0].tag,
+              "the victim's report is not in the recorded cycle");
+        check(history[taken + 2].edone_valid[others[0]] && history[taken + 2].edone_valid[others[1]]
+              && !history[taken + 1].edone_valid[others[0]] && !history[taken + 1].edone_valid[others[1]],
+              $sformatf("the reports of ports %0d and %0d do not wait from T+2", others[0], others[1]));
+        if (idle(taken - IDLE_FIRST, taken + 5) && !history[taken].edone_err[d]) begin
+          exact = 1'b1;
+          expect_low(1'b1, taken + 2, taken + 5, "PROTO_DONE");
+          check(first == taken + 6 && second > first, $sformatf(
+                "PROTO_DONE with every output idle: the waiting reports taken in T+%0d and T+%0d, T+6 and after it expected (valid, ready:%s /%s)",
+                first - taken, second - taken, trace(1'b1, others[0], taken, taken + 8),
+                trace(1'b1, others[1], taken, taken + 8)));
+        end
+      end
+    end
+    while (kept.size() > 0) env.engines[d].reports.push_back(kept.pop_back());
+    foreach (env.engines[i]) env.engines[i].hold_reports = 1'b0;
+    cfg.rready_pct = 100;
+    env.wait_cycles(500);
+    if (taken >= 0) begin
+      check(released_with(victims[0].tag, victims[0].gen, CAUSE_DATA_ERR, taken), $sformatf(
+            "PROTO_DONE: tag %0d not released with cause DATA_ERR", victims[0].tag));
+    end
+  endtask
+
+  virtual task body();
+    bit exact = 1'b0;
+
+    start();
+    bring_up();
+    create_queues();
+    fork
+      record();
+    join_none
+    set_severity(EV_PROTO_DONE, SEV_COMMAND);
+    traffic(1000);
+    for (int round = 0; round < 10 && !exact; round++) begin
+      attempt(exact);
+    end
+    check(exact, "no PROTO_DONE report found every output idle with two reports waiting behind it");
+    write_reg(sqs_fw::REG_SEVERITY, severity_default);
+    cfg.eng_tag_serial = 1'b1;
+    env.fetch.generate_on = 1'b1;
+    traffic(1000);
+    env.drain();
+  endtask
+endclass
+
 // A burst of tap errors on the fetch, data and CQ post engines, logged only, while parity
 // flags keep the log busy: entries are lost and counted, every error report still ends its
 // command with the DATA_ERR status, and nothing is fatal.
@@ -1071,6 +1234,10 @@ function automatic sqs_test create_actions_test(string name);
     end
     "err_done_busy": begin
       sqs_test_done_busy test = new(name);
+      return test;
+    end
+    "hold_end_proto_done": begin
+      sqs_test_hold_end_busy test = new(name);
       return test;
     end
     "event_tap_burst": begin
