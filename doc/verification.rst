@@ -245,7 +245,11 @@ test                        stimulus
                             done port, and two reports of different tags in
                             consecutive cycles, which raise LOST_ACTION
 ``eru_err_hold_end``        the end of a hold with every output idle, after an
-                            error report and after a PROTO_BIND descriptor
+                            error report and after a PROTO_BIND descriptor,
+                            next request taken in T+3 and T+5
+``eru_hold_end_proto_done`` a PROTO_DONE report with every output idle and
+                            reports waiting on two other done ports from T+2,
+                            the first taken in T+6
 ``eru_event_tap_burst``     tap errors on the fetch, data and CQ post engines
                             and parity flags on every source, all logged only,
                             with more than 16 tap events in 64 cycles and lost
@@ -253,6 +257,32 @@ test                        stimulus
 ``eru_fatal_enable``        a parity flag from three cycles before to three
                             cycles after the CC write that sets EN, each
                             outcome judged by the cycle in which CSTS.CFS rises
+=========================== ====================================================
+
+Counts, shutdown and register fields
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=========================== ====================================================
+test                        stimulus
+=========================== ====================================================
+``eru_cq_count_clear``      a completion taken on ``o_cqe`` in the cycle of
+                            ``o_q_clear`` and never written, then the CQ
+                            recreated and deleted, which must end OK
+``eru_shn_table_full``      a normal shutdown with the table full and one insert
+                            waiting, so the fence is never acknowledged,
+                            SHN_DONE by the abrupt handling after SHN_TIMEOUT
+``eru_fatal_irq_again``     three parity flags (READY, FATAL after FATAL is
+                            cleared, during a reset sequence), each setting
+                            IRQ_STATUS.FATAL three cycles after the flag
+``eru_done_qid_wide``       every firmware command with SQID or CQID 134 at 64
+                            queues and 8 at one queue (``_small``), the done
+                            entry carrying the whole argument
+``tag_walk_turn_1024``      completion requests racing a delete walk at its list
+                            head, with one walk and with two, the walk's kept
+                            steps counted against the requests taken
+``ram_*``                   reads and writes of one macro word in one cycle, at
+                            one address and at two, with a macro model that
+                            returns X for such a read
 =========================== ====================================================
 
 Queue manager ports
@@ -317,7 +347,29 @@ fetched command and the counts after each function reset are checked beside
 it. The tests cover the register and command checks, every VF state change,
 each row of the table of requests that meet, the design review rows 14 to 18,
 ``i_rst_n`` and random resets at 1, 15 and 63 VFs. The four targets print
-figures that the targets list bounds.
+figures that the targets list bounds, and so does the scheduler's unit test.
+
+============================ ====================================================
+test                         stimulus
+============================ ====================================================
+``vqm_sched_paced``          four full I/O SQs of one VF and a fetch engine that
+                             takes a grant one cycle in 4 and in 12, the SQs
+                             granted in turn
+``vqm_sq_cq_absent``         an SQ bound to a CQ never created, and to one
+                             deleted, with a tail doorbell while the create
+                             waits, no grant
+``vqm_fn_min_pool``          FN_MIN of an offline VF raised and cleared while
+                             three VFs hold nearly every slot, every grant
+                             checked against the limits, assertions on
+``vqm_fn_teardown_paced``    four VFs taken offline with the command port
+                             closed, then open one cycle in 4 and in 5 to 8, the
+                             deletes sent in turn
+``vqm_reset_first_writes``   range, minimum and cap writes to VFs 7 and 15 from
+                             the first cycle after ``i_rst_n``, each taken
+``vqm_fatal_cfs``            VFs in READY, SHN_WAIT, ENABLING, SHN_DONE and
+                             FAILED while Squaresail-ERU goes to FATAL and to
+                             RESETTING, CFS from the next cycle
+============================ ====================================================
 
 ========================= ====================== ==============
 figure                    test                   bound
@@ -326,6 +378,8 @@ doorbell_rate             vqm_target_doorbell    at least 1
 share_error_equal         vqm_target_shares      at most 5 %
 share_error_weighted      vqm_target_shares      at most 5 %
 flr_ack_after_bursts      vqm_target_flr         at most 1,000
+sched_grant_rate          vqm_sched              at least 1
+sched_sparse_grant_rate   vqm_sched              at least 1
 isolation_completions     vqm_target_isolation   within 3 %
 isolation_p99             vqm_target_isolation   within 10 %
 ========================= ====================== ==============
