@@ -959,6 +959,58 @@ module tb_sqs_vqm_fn;
     idle(2);
   endtask
 
+  task automatic wait_quiet(int fn);
+    int waited = 0;
+    while (!fn_quiet[fn] && waited < TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(fn_quiet[fn], $sformatf(
+          "offline fn %0d in %s with an empty range not quiet", fn, fn_state[fn].name()));
+  endtask
+
+  // offline vfs that reach DISABLED take range, minimum and cap writes once
+  // no queue of their range is live
+  task automatic test_disabled_quiet();
+    int waited = 0;
+
+    // CC.EN falls as the vf goes offline, so the teardown ends in DISABLED
+    enable(1);
+    add_io(1);
+    @(negedge clk);
+    cc_en[0] <= 1'b0;
+    fn_online[1] = 1'b0;
+    expect_teardown_start(1, 1'b1);
+    while (fn_state[1] != FN_DISABLED && waited < TIMEOUT) begin
+      check(!fn_quiet[1], "vf quiet during its teardown");
+      @(negedge clk);
+      waited++;
+    end
+    check(fn_state[1] == FN_DISABLED && range_empty(1), "offline teardown did not end in DISABLED");
+    wait_quiet(1);
+
+    // a disabled vf taken offline
+    check(!fn_quiet[2], "online DISABLED vf quiet");
+    fn_online[2] = 1'b0;
+    wait_quiet(2);
+
+    // an enable while offline fails, and CC.EN falling brings it back
+    fn_online[3] = 1'b0;
+    wait_quiet(3);
+    cc_en[2] <= 1'b1;
+    wait_state(3, FN_FAILED);
+    wait_quiet(3);
+    cc_en[2] <= 1'b0;
+    wait_state(3, FN_RESETTING);
+    wait_state(3, FN_DISABLED);
+    wait_quiet(3);
+
+    fn_online[3:1] = '1;
+    @(negedge clk);
+    @(negedge clk);
+    check(fn_quiet[3:1] == '0, "online vf quiet");
+  endtask
+
   // vfs with queues and teardowns under way, then every vf offline across a
   // reset: each takes range, minimum and cap writes from the second edge
   // that samples i_rst_n high
@@ -1016,6 +1068,7 @@ module tb_sqs_vqm_fn;
     test_parallel_and_pf_reset();
     test_paced_teardown();
     test_fatal_cfs();
+    test_disabled_quiet();
     test_reset_quiet();
     idle(5);
     $display("%0d checks, %0d admin contexts", checks, actx_count);
