@@ -192,7 +192,7 @@ that takes one completion per cycle.
 | --- | --- | --- | --- |
 | CSTS.RDY falls after CC.EN falls, 1,024 commands and 32 bursts per engine in flight | `eru_target_reset` | 3,000 cycles | 2,232 cycles |
 | Delete I/O SQ with 256 live tags, from the later of fence acknowledge and last burst end, bursts in flight | `eru_target_delete` | 600 cycles | 8 cycles |
-| the same with no bursts in flight | `eru_target_delete` | 600 cycles | 390 cycles |
+| the same with no bursts in flight | `eru_target_delete` | 600 cycles | 397 cycles |
 | completions of 56 queues while 8 are deleted and recreated, against a baseline, 200,000 cycles | `eru_target_isolation` | within 3% | 0.0% |
 | CSTS.CFS and `o_gfence` after a fatal SLVERR or DECERR on a tap, worst case of each kind of engine | `eru_fatal_fence` | 8 cycles | 3 cycles for every kind |
 | inserts and unlinks of the in-flight table, one queue, 3,000 cycles after a warm-up of 64 | `tag_throughput`, `tag_throughput_1024` | 1 each per cycle | 1.000 each per cycle, both in every cycle |
@@ -205,7 +205,7 @@ measured in both runs:
 | run | mean | 99th percentile |
 | --- | --- | --- |
 | baseline | 297.1 cycles | 954 cycles |
-| 8 queues deleted and recreated | 285.3 cycles | 767 cycles |
+| 8 queues deleted and recreated | 284.2 cycles | 788 cycles |
 
 Targets of the SR-IOV queue manager, measured by `make test` (seed 1, 1,024
 tags, 64 I/O queues, 15 VFs) with the real Squaresail-ERU and the same host
@@ -215,14 +215,12 @@ memory model. The conditions of each test are in
 | target | test | requirement | measured |
 | --- | --- | --- | --- |
 | doorbell writes taken, sustained | `vqm_target_doorbell` | 1 per cycle | 1.00 per cycle |
-| completion shares against weight shares, every function backlogged, equal weights | `vqm_target_shares` | within 5% | 0.33% |
-| the same with weights 1, 2, 4 and 8 repeated | `vqm_target_shares` | within 5% | 1.44% |
-| VF FLR acknowledge after the last burst of its commands ends, 8 I/O queue pairs, 256 commands in flight | `vqm_target_flr` | 1,000 cycles | 95 cycles |
-| completions of the PF and 10 VFs while 4 VFs are reset by FLR and a fifth stops reading its CQ, against a baseline | `vqm_target_isolation` | within 3% | 2.17% |
-| 99th-percentile command latency of the same functions, against the baseline | `vqm_target_isolation` | within 10% | 6.63% lower |
-
-The fetch scheduler's unit test measures 1.000 grants per cycle
-(`vqm_sched`).
+| completion shares against weight shares, every function backlogged, equal weights | `vqm_target_shares` | within 5% | 0.30% |
+| the same with weights 1, 2, 4 and 8 repeated | `vqm_target_shares` | within 5% | 0.46% |
+| VF FLR acknowledge after the last burst of its commands ends, 8 I/O queue pairs, 256 commands in flight | `vqm_target_flr` | 1,000 cycles | 97 cycles |
+| completions of the PF and 10 VFs while 4 VFs are reset by FLR and a fifth stops reading its CQ, against a baseline | `vqm_target_isolation` | within 3% | 1.98% |
+| 99th-percentile command latency of the same functions, against the baseline | `vqm_target_isolation` | within 10% | 8.65% lower |
+| fetch grants per cycle, every SQ backlogged, and with sparse doorbells | `vqm_sched` | 1 per cycle | 1.000 per cycle in both |
 
 Synthesis on ASAP7 (slow corner, 1.875 ns), measured by `make synth` at each
 shipped size on the RTL of this release. The
@@ -237,24 +235,24 @@ shipped size.
 
 | sizes (tags/queues/VFs) | size arguments | slack | area | cells | registers |
 | --- | --- | --- | --- | --- | --- |
-| 1024/64/15 | `NUM_TAGS=1024 NUM_IOQ=64 NUM_VF=15` | 7 ps | 13,150.8 um2 | 108,384 | 18,897 |
-| 64/1/1 | `NUM_TAGS=64 NUM_IOQ=1 NUM_VF=1` | 0 ps | 1,873.9 um2 | 13,755 | 3,567 |
-| 4096/128/63 | `NUM_TAGS=4096 NUM_IOQ=128 NUM_VF=63` | 8 ps | 34,961.8 um2 | 302,201 | 46,402 |
+| 1024/64/15 | `NUM_TAGS=1024 NUM_IOQ=64 NUM_VF=15` | 1 ps | 13,804.6 um2 | 113,818 | 19,383 |
+| 64/1/1 | `NUM_TAGS=64 NUM_IOQ=1 NUM_VF=1` | 9 ps | 1,895.0 um2 | 13,897 | 3,582 |
+| 4096/128/63 | `NUM_TAGS=4096 NUM_IOQ=128 NUM_VF=63` | 6 ps | 36,546.2 um2 | 316,898 | 47,433 |
 
 | sizes (tags/queues/engines) | make command | slack | area | cells | registers | macros |
 | --- | --- | --- | --- | --- | --- | --- |
-| 1024/64/4 | `make synth` | 9 ps | 25,260.7 um2 | 147,673 | 31,374 | 22 |
-| 64/1/1 | `make synth NUM_TAGS=64 NUM_IOQ=1 NUM_DMA=1` | 2 ps | 8,045.4 um2 | 55,446 | 16,192 | 0 |
-| 4096/128/8 | `make synth NUM_TAGS=4096 NUM_IOQ=128 NUM_DMA=8` | 41 ps | 77,165.3 um2 | 314,068 | 60,013 | 137 |
-| 64/128/8 | `make synth NUM_TAGS=64 NUM_IOQ=128 NUM_DMA=8` | 16 ps | 28,393.4 um2 | 214,822 | 46,104 | 1 |
-| 4096/1/1 | `make synth NUM_TAGS=4096 NUM_IOQ=1 NUM_DMA=1` | 10 ps | 38,708.0 um2 | 118,738 | 24,002 | 88 |
+| 1024/64/4 | `make synth` | 8 ps | 25,572.8 um2 | 150,226 | 31,972 | 22 |
+| 64/1/1 | `make synth NUM_TAGS=64 NUM_IOQ=1 NUM_DMA=1` | 1 ps | 8,113.6 um2 | 56,320 | 16,281 | 0 |
+| 4096/128/8 | `make synth NUM_TAGS=4096 NUM_IOQ=128 NUM_DMA=8` | 36 ps | 77,405.1 um2 | 315,696 | 60,717 | 137 |
+| 64/128/8 | `make synth NUM_TAGS=64 NUM_IOQ=128 NUM_DMA=8` | 10 ps | 28,419.5 um2 | 214,388 | 46,236 | 1 |
+| 4096/1/1 | `make synth NUM_TAGS=4096 NUM_IOQ=1 NUM_DMA=1` | 17 ps | 39,320.7 um2 | 123,711 | 24,701 | 88 |
 
 `make gls` runs the netlist of `make synth` at 1024/64/4 in the simulator with
 the platform's cell models: on the netlist of this release the top-level test
 `traffic` passes with its scoreboard (2,017 completions), and a start from
 unknown register values leaves reset with every control output known. At
-4096/128/8 both passed on the netlist of an earlier revision of this release,
-before the port holds of pending aborts.
+4096/128/8 both passed on the netlist of an earlier revision of this release
+and were not rerun.
 
 Layout (`make pnr`) runs unit by unit under OpenROAD-flow-scripts on ASAP7,
 because the whole block is far past the 40,000 cells that a layout run takes
@@ -263,23 +261,25 @@ quarter of the queues) and `sqs_dmq` at 1024/64/3, because each is past
 40,000 cells alone at the default sizes; the other five units run at the
 default sizes. Every unit routes with no DRC violation and no negative setup
 or hold slack at the slow and fast corners at 1.875 ns, and every routed
-netlist is proved equal to its RTL. The 22 macros of `sqs_tag` are placed in
+netlist is proved equal to its RTL, on the RTL of this release (`make pnr`).
+The 22 macros of `sqs_tag` are placed in
 columns by a script of the layout settings, with their pin edges clear of
 other macros and of the power straps, because the placer's own floorplans
 left hundreds of router violations at those edges. A single macro with a
-register on every pin (`make pnr-sqs_ram_tile`) routes clean with the same
-settings. The figures of each unit and the floorplan of the table are in
+register on every pin and the placer's own floorplan (`make pnr-sqs_ram_tile`)
+routed clean with the wrapper before its hold register, and leaves 272 router
+violations with it (see the known issues). The figures of each unit and the floorplan of the table are in
 [syn/README.rst](syn/README.rst).
 
 | unit | size | cells | WC setup / hold | BC setup / hold | DRC | equivalence |
 | --- | --- | --- | --- | --- | --- | --- |
-| sqs_rst | 1024/64/4 | 1,581 | 726.0 / 18.6 ps | 894.5 / 29.0 ps | 0 | proved |
-| sqs_csr | 1024/64/4 | 5,541 | 489.3 / 28.0 ps | 762.5 / 32.5 ps | 0 | proved |
-| sqs_tdn | 1024/64/4 | 6,446 | 691.2 / 9.3 ps | 849.1 / 32.5 ps | 0 | proved |
-| sqs_qctx | 1024/64/4 | 12,399 | 670.0 / 34.8 ps | 790.6 / 20.5 ps | 0 | proved |
-| sqs_evt | 1024/64/4 | 34,185 | 359.4 / 30.6 ps | 631.4 / 11.5 ps | 0 | proved |
-| sqs_dmq | 1024/64/3 | 38,745 | 761.4 / 20.0 ps | 832.2 / 9.2 ps | 0 | proved |
-| sqs_tag | 1024/16/4 | 46,388 | 333.7 / 45.1 ps | 622.1 / 15.4 ps | 0 | proved |
+| sqs_rst | 1024/64/4 | 1,549 | 814.1 / 13.3 ps | 893.7 / 27.8 ps | 0 | proved |
+| sqs_csr | 1024/64/4 | 5,583 | 474.7 / 22.0 ps | 756.7 / 32.2 ps | 0 | proved |
+| sqs_tdn | 1024/64/4 | 7,306 | 693.3 / 13.9 ps | 821.1 / 27.8 ps | 0 | proved |
+| sqs_qctx | 1024/64/4 | 11,517 | 656.8 / 42.4 ps | 783.4 / 22.7 ps | 0 | proved |
+| sqs_evt | 1024/64/4 | 35,510 | 355.7 / 41.4 ps | 622.9 / 17.5 ps | 0 | proved |
+| sqs_dmq | 1024/64/3 | 38,727 | 735.6 / 22.6 ps | 820.9 / 9.3 ps | 0 | proved |
+| sqs_tag | 1024/16/4 | 56,325 | 217.2 / 36.3 ps | 521.2 / 13.2 ps | 0 | proved |
 
 `make formal` proves at 4 tags, 2 queues and 1 engine per direction that the
 in-flight table keeps its per-queue lists consistent, ends every command
@@ -335,8 +335,8 @@ Those times are of the test list before the tests of `sqs_vqm` joined it. Not
 run for this release: a layout of the whole block in one piece, layouts of
 `sqs_tag` and `sqs_dmq` at their default sizes, DRC and LVS beyond the
 router's own checks (the PDK has no sign-off deck for ASAP7), gate-level runs
-of the routed netlists, and layout of Squaresail-ERU on the RTL of this
-release (the layout figures above are of release 1.0).
+of the routed netlists, and a gate-level run at 4096/128/8 on the RTL of this
+release.
 
 ## Known issues
 
@@ -349,11 +349,6 @@ release (the layout figures above are of release 1.0).
   specification gives its earliest cycle, exact when the outputs are idle, and
   a latest bound. The reference model checks the bound after error reports
   only, not after PROTO_DONE or PROTO_BIND aborts.
-- `eru_err_hold_end` fails: with every output idle, the block takes the next
-  done report in T+4 or T+5 instead of the T+3 that the specification states,
-  and the next descriptor after a PROTO_BIND abort in T+6 instead of T+5. A
-  change of the abort register that met those cycles held the done ports of
-  `review_slverr_last` past the latest bound, so it was taken back.
 - The specification does not say what happens when two ports offer PROTO_DONE
   or PROTO_BIND requests for different tags in the same cycle, nor whether a
   done report raises PROTO_DONE when a burst of its tag starts or ends on the
@@ -363,13 +358,11 @@ release (the layout figures above are of release 1.0).
 - One point of `sqs_tdn` (a queue fault whose pending bit was cleared before
   its decision) is taken as unreachable by reading the RTL, with no proof.
   The points not reached are listed in [doc/coverage.rst](doc/coverage.rst).
-- Layout of Squaresail-ERU was not rerun on the RTL of this release, which
-  adds the queue manager ports and the port holds of pending aborts. Its
-  layout figures are of release 1.0.
 - `sqs_vqm` meets 533 MHz at its three shipped sizes only by the layout
-  repair estimate of synthesis (7, 0 and 8 ps). Its netlist as written misses
-  by 199 ps at 1024/64/15, 133 ps at 64/1/1 and 393 ps at 4096/128/63, worst
-  at the admin context pick of `sqs_vqm_fn` at 4096/128/63
+  repair estimate of synthesis (1, 9 and 6 ps). Its netlist as written misses
+  by 161 ps at 1024/64/15, 97 ps at 64/1/1 and 313 ps at 4096/128/63, worst
+  at the engine command of `sqs_vqm_fn`, the pick register of the scheduler
+  and the owner table of `sqs_vqm_map`
   (`make synth SYNTH_TOP=sqs_vqm ...`, syn/README.rst).
 - After a queue clear the scheduler clamps at zero the counts that returns and
   releases of older grants would take below it. Its assertions on count wraps
@@ -427,3 +420,20 @@ release (the layout figures above are of release 1.0).
   the project simulator. Both tests and their `_small` and `_large` forms are
   marked `known_issue_verilator` until their drivers are made race-free.
 - `sqs_vqm` has no formal proofs yet, and no layout.
+- The queue-fault turn of `sqs_tdn` alternates with the firmware command
+  FIFO in every cycle, also while the queue fault cannot start for lack of a
+  slot, so which of the two gets a freed slot depends on the cycle it is
+  freed in. The specification sets no order between them, and nothing is
+  lost.
+- A VF with a teardown command to send joins the turn of the function-reset
+  engine only once the range scan has looked at it, which the specification
+  does not bound. `vqm_fn_teardown_paced` allows NUM_PQ + NUM_FN + 8 cycles
+  and saw one VF send four CQ deletes while another had been ready in the
+  model for up to 57 cycles.
+- `make pnr-sqs_ram_tile`, a single RAM wrapper of 128 by 64 bits with a
+  register on every port, no longer routes clean since the wrapper gained the
+  hold register that keeps a macro word from being read in the cycle it is
+  written: the router leaves 272 violations at obstructions and pins after
+  four rounds, and the report step stops on 59 shorts. It was run once. The
+  table itself (`make pnr-sqs_tag`), with its macros placed in columns, routes
+  with no violation.
