@@ -6,9 +6,10 @@ Line and branch coverage of the RTL of Squaresail-ERU and of the queue manager
 Verilator, which runs the same testbenches as the project simulator. ``make
 coverage`` builds and runs the tests of the test list with coverage on, merges
 what they reached and fails when the line or branch coverage of a unit or of
-the total is below 90 %, when a cover bin is neither hit nor excluded, when a
-build or a test fails, or when an exclusion no longer holds. The cover points
-themselves are described in `Verification <verification.rst>`_.
+the total is below 90 % (the lines of ``sqs_vqm_fn`` below 85 %), when a cover
+bin is neither hit nor excluded, when a build or a test fails, or when an
+exclusion no longer holds. The cover points themselves are described in
+`Verification <verification.rst>`_.
 
 Measurement
 -----------
@@ -41,8 +42,22 @@ instance, top and size of a module. The figures are those of
 design units of a unit together. A unit of Squaresail-ERU is a block with its
 submodules (``sqs_tdn`` holds ``sqs_tdn_head``), while every module of the
 queue manager is a unit of its own, except ``sqs_vqm_sched_pick``, which is
-counted with ``sqs_vqm_sched``. The macro model in ``rtl/sqs_model.f`` and the
-testbenches are not measured.
+counted with ``sqs_vqm_sched``. The common pieces of ``rtl/sqs_common.f`` form
+one unit (``common``). The top of Squaresail-ERU holds only instances and has
+no points, so it is not counted as a unit. The macro model in
+``rtl/sqs_model.f`` and the testbenches are not measured.
+
+Every unit and the total are checked against ``COV_MIN`` in lines and in
+branches, except the lines of ``sqs_vqm_fn``, which are held to 85 %.
+Verilator never counts an arm of a function that ends in ``return``, although
+the arm runs, and 9 line points of ``sqs_vqm_fn`` are such arms (the case items
+of ``cause_rank`` and ``end_state``), so the unit cannot reach 90 % of its lines
+in Verilator. The five ``if`` arms of ``first_cause`` are branch points left
+uncounted in the same way, and the branches of the unit reach 90 % without
+them. Once the lines of ``sqs_vqm_fn`` reach ``COV_MIN``, the target fails until
+the exception is removed. The units are taken from the modules declared in the
+two file lists, so a unit with no point in the merged data fails the target, as
+every unit of Squaresail-ERU does in a run of the queue manager's tests alone.
 
 ========= =====================================================================
 measure   counted item
@@ -89,8 +104,8 @@ variable      default      meaning
 ``COV_SIZES``              sizes to run, as ``TAGS:IOQ:DMA``; empty runs every
                            test of the list
 ``COV_SKIP``               tests left out, by name or pattern (``fifo_*``)
-``COV_MIN``   90           required line and branch coverage of the whole
-                           RTL, in percent
+``COV_MIN``   90           required line and branch coverage of every unit
+                           and of the total, in percent
 ``TEST``                   run only these tests (names or patterns)
 ``SEED``      1            seed of every test
 ``JOBS``      ``nproc``    tests, builds and compile jobs at a time, when
@@ -180,8 +195,7 @@ total      99.8 % (438 of 439)   99.2 % (589 of 594)
 
 Of the 357 cover bins, 35 are excluded and the other 322 are all hit.
 
-The top (``sqs_eru``) holds only instances and connections and has no coverage
-points. The run took 79 minutes at ``JOBS=4`` on a machine of 8 cores shared
+The run took 79 minutes at ``JOBS=4`` on a machine of 8 cores shared
 with other work (load average 16 to 84, 42 on average), and 150 minutes of CPU
 time. The build at 4,096 tags, 128 queues and 8 engines per direction took 43
 minutes of it.

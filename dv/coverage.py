@@ -8,7 +8,12 @@ import sys
 
 WAIVER_LINE = re.compile(r'^coverage_off\s+-file\s+"([^"]+)"\s+-lines\s+(\d+)(?:\s*-\s*(\d+))?\s*$')
 FIGURE_LINE = re.compile(r"^\s+(\w+)\s*:\s*[0-9.]+%\s*\(\s*(\d+)/\s*(\d+)\)$")
+MODULE_LINE = re.compile(r"^module\s+(\w+)", re.MULTILINE)
 UNITS = ("tag", "qctx", "tdn", "dmq", "rst", "evt", "csr", "eru")
+# Verilator never counts an arm of a function that ends in a return, and the
+# case items of cause_rank and end_state are 9 line points of sqs_vqm_fn, so
+# its lines are held to a lower minimum.
+EXCEPTED = {("sqs_vqm_fn", "line"): (85.0, "9 case items that end in return are never counted")}
 TOOL_TIMEOUT = 1800
 
 
@@ -182,6 +187,16 @@ def unit_of(module):
     return f"sqs_{words[1]}" if words[0] == "sqs" and words[1:2] and words[1] in UNITS else "common"
 
 
+# every unit of the measured RTL but the top of Squaresail-ERU, which holds
+# only instances and has no coverage point
+def rtl_units(rtl_files):
+    units = set()
+    for path in rtl_files:
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            units.update(unit_of(name) for name in MODULE_LINE.findall(handle.read()))
+    return units - {"sqs_eru"}
+
+
 def cover_bins(bins, exclusions):
     out, problems, points = [], [], {}
     for name, count in sorted(bins.items()):
@@ -227,7 +242,7 @@ def report(args):
     totals, modules = read_report(tool("--report", "summary,hier", "--levels", "1", rtl))
     tool("--annotate", os.path.join(args.out, "annotated"), "--annotate-min", "1", rtl)
 
-    units = {}
+    units = {unit: [0, 0, 0, 0] for unit in rtl_units(rtl_files)}
     for module, figures in modules.items():
         row = units.setdefault(unit_of(module), [0, 0, 0, 0])
         for index, kind in enumerate(("line", "branch")):
@@ -242,7 +257,23 @@ def report(args):
     for waiver in waivers:
         out.append(f"excluded {waiver['file']} lines {waiver['first']}-{waiver['last']}: {waiver['points']} points")
 
+    checks = []
+    for unit, row in rows:
+        if not row[1] and not row[3]:
+            checks.append(f"{unit} has no coverage point in the data")
+        for index, kind in enumerate(("line", "branch")):
+            figure = percent(row[2 * index], row[2 * index + 1])
+            minimum, reason = EXCEPTED.get((unit, kind), (args.min, None))
+            minimum = min(minimum, args.min)
+            if minimum < args.min:
+                out.append(f"excepted: {unit} {kind} coverage held to {minimum:g} %, {reason}")
+                if figure >= args.min:
+                    checks.append(f"{unit} {kind} coverage {figure:.1f} % meets {args.min:g} %, drop its exception")
+            if row[2 * index + 1] and figure < minimum:
+                checks.append(f"{unit} {kind} coverage {figure:.1f} % is below {minimum:g} %")
+
     table, problems = cover_bins(bins, exclusions)
+    problems += checks
     out += [""] + table
     missed = sorted(point[1:] for point in kept.values() if not point[0])
     with open(os.path.join(args.out, "uncovered.txt"), "w", encoding="utf-8") as handle:
@@ -255,11 +286,6 @@ def report(args):
             problems.append(f"{waiver['where']}: exclusion matches no coverage point")
         if waiver["hit"]:
             problems.append(f"{waiver['where']}: excluded as unreachable, but reached")
-    for unit, row in rows[-1:]:
-        for index, kind in enumerate(("line", "branch")):
-            figure = percent(row[2 * index], row[2 * index + 1])
-            if figure < args.min:
-                problems.append(f"{unit} {kind} coverage {figure:.1f} % is below {args.min:g} %")
     with open(os.path.join(args.out, "summary.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(out) + "\n")
     print("\n".join(out))

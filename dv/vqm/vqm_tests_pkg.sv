@@ -32,6 +32,7 @@ package vqm_tests_pkg;
   `include "vqm_test_fn.svh"
   `include "vqm_test_meet.svh"
   `include "vqm_test_review.svh"
+  `include "vqm_test_cov.svh"
   `include "vqm_test_sched.svh"
   `include "vqm_test_random.svh"
   `include "vqm_test_targets.svh"
@@ -52,6 +53,7 @@ package vqm_tests_pkg;
     vqm_test_fn_min_pool fn_min_pool;
     vqm_test_meet meet;
     vqm_test_review review;
+    vqm_test_cov cov;
     vqm_test_random random_test;
     vqm_target_doorbell doorbell;
     vqm_target_shares shares;
@@ -64,6 +66,10 @@ package vqm_tests_pkg;
     if (name.len() > 7 && name.substr(0, 6) == "review_" && name != "review_shares") begin
       review = new(name, name.substr(7, name.len() - 1));
       return review;
+    end
+    if (name.len() > 4 && name.substr(0, 3) == "cov_") begin
+      cov = new(name, name.substr(4, name.len() - 1));
+      return cov;
     end
     case (name)
       "smoke": begin
