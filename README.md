@@ -437,3 +437,12 @@ release.
   four rounds, and the report step stops on 59 shorts. It was run once. The
   table itself (`make pnr-sqs_tag`), with its macros placed in columns, routes
   with no violation.
+- `tag_walk_turn_1024` fails: a delete walk whose step is picked while stage 2
+  unlinks the tag it reads has the step dropped, and the main lane's turn and
+  the pointer among walks still move on, so a walk racing completion requests
+  at its list head loses its turn (24 requests taken against 0 kept steps).
+  The specification says a walk wins at least every second cycle that no abort
+  takes. A repair that put the turn back after a dropped step passed every
+  test in the project simulator, but `tag_random_small` in Verilator then
+  stopped on the table model's order check (an output overtaken by a later
+  operation's), so it was taken back and the turn is open.
