@@ -295,16 +295,17 @@ properties also run as assertions in the simulator.
 
 `make coverage` measures the RTL of both blocks in Verilator over every test
 of the list ([doc/coverage.rst](doc/coverage.rst)) and requires 90% of the
-line and branch points of the whole RTL, with 6 exclusions, each with its
-reason. A whole run of this revision (`make -j 8 coverage`, 2,735 s on the
-shared machine) measured 98.0% of the line points (772 of 788) and 98.6% of
-the branch points (1,093 of 1,108) as Verilator counts them, with every one of
-the 322 cover bins that are not excluded hit. Squaresail-ERU reached 100% in
-every unit but `sqs_tdn` (97.9% of lines), and the lowest unit of `sqs_vqm`
-was `sqs_vqm_fn` (87.0% of lines, 89.8% of branches). In that run
-`eru_err_hold_end`, `vqm_fn_fatal_ctrl_reset`, `vqm_fn_min_write` and the
-three forms of `vqm_host` failed, all of them marked as known issues, and
-every other test passed.
+line and branch points of every unit and of the whole RTL, with 6 exclusions
+and one unit's lines held to 85%, each with its reason. A whole run in the
+`.ci/run` of this release, before the walk turn repair of `sqs_tag_arb` was
+taken back, measured 98.0% of the line points (793 of 809) and 99.0% of the
+branch points (1,137 of 1,148) as Verilator counts them, with every one of the
+322 cover bins that are not excluded hit. Squaresail-ERU reached 100% in every
+unit but `sqs_tdn` (97.9% of lines), and the lowest units of `sqs_vqm` were
+`sqs_vqm_fn` (87.8% of lines, 94.3% of branches) and `sqs_vqm_qtbl` (90.0% of
+lines). In that run `tag_random_small` failed on the repair that was then
+taken back (see the known issues), the three forms of `vqm_host` failed as
+marked, and every other test passed.
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv`, deliberate
 one-line faults, to a copy of the tree
@@ -312,15 +313,15 @@ one-line faults, to a copy of the tree
 Squaresail-ERU, 24 are caught by their tests, 5 are proved equivalent to the
 design with eqy and 1 is waived with its reason. Of the 30 rows of `sqs_vqm`,
 26 are caught by the unit tests of its units, 3 are proved equivalent and 1 is
-waived with its reason.
+waived with its reason. All 60 rows ran in that `.ci/run`: 58 passed
+and the 2 waived rows were skipped.
 
-The CI run of the previous revision of this release took 2,618 seconds, with
-the targets one after the other and without the tests of `sqs_vqm` in
-Verilator. `.ci/run` now runs every target at once under one jobserver, and
-the tests of `sqs_vqm` run in Verilator too, so `make coverage` alone needs
-about 190 minutes of CPU time. The whole `.ci/run` of this revision has not
-been timed on a machine to itself. The times of each target alone, measured
-earlier at `JOBS=4` on the shared machine:
+`.ci/run` runs every target at once under one jobserver. A whole run of this
+release on a clean clone, before the walk turn repair was taken back, took
+3,812 seconds for coverage, test, mutants, lint and elab on 8 cores, with the
+proofs beside them, while layouts and synthesis ran on the same machine. The
+times of each target alone, measured earlier at `JOBS=4` on the shared
+machine:
 
 | make command | time | CPU time | load average |
 | --- | --- | --- | --- |
@@ -399,20 +400,18 @@ release.
   that wait ends, so it is open whether the model or the design is wrong.
   `vqm_random_b` and `vqm_random_vf1` failed so in Verilator at seed 1 on an
   earlier revision, and are marked `known_issue_verilator` in the test list.
-- In Verilator, `vqm_fn_fatal_ctrl_reset` stops on a grant for SQ 0 of a VF
-  that the reference model no longer holds live, and `vqm_fn_min_write` on
-  the scheduler's assertion `a_pool_no_overdraw` (held slots above NUM_TAGS
-  never grow while the minimums stay unchanged). Both pass in the project
-  simulator, and both are marked `known_issue_verilator`. A stricter form of
-  that assertion, checked only once the minimums have been unchanged for eight
-  cycles, failed in `vqm_fn_min_write` in the project simulator too, so held
-  slots can grow above NUM_TAGS after a raised minimum for reasons not yet
-  explained.
-- CI is aimed at half an hour on 8 cores. The previous revision took 2,618
-  seconds in CI, and this one adds the tests of `sqs_vqm` in Verilator. Two
-  attempts were made (coverage builds shared per size, then one jobserver over
-  every target). The run of this revision has not been timed alone, and on
-  the shared machine one run had not finished after 82 minutes.
+- `vqm_fn_fatal_ctrl_reset` and `vqm_fn_min_write` are still marked
+  `known_issue_verilator`. In Verilator they had stopped on a grant for SQ 0
+  of a VF that the reference model no longer held live, and on the pool
+  assertion, which fired on grants sized on the minimum before an FN_MIN
+  write and now allows exactly that window. Both passed in Verilator in the
+  last coverage run, as did `vqm_random_b` and `vqm_random_vf1`, but the
+  first cause was never traced, so the marks stay.
+- CI is aimed at half an hour on 8 cores. A whole `.ci/run` of this release
+  (before the walk turn repair was taken back) took 3,812 seconds on 8 cores
+  while layouts and synthesis ran beside it, `make coverage` being the
+  longest target. Two attempts were made earlier (coverage builds shared per
+  size, then one jobserver over every target).
 - In Verilator, `vqm_host` stops on its check that each VF keeps its own
   registers after a write to every VF. The unit tests of `sqs_vqm_host` and
   `sqs_vqm_map` sample the ready or done of a write in the clock edge that
@@ -446,3 +445,7 @@ release.
   test in the project simulator, but `tag_random_small` in Verilator then
   stopped on the table model's order check (an output overtaken by a later
   operation's), so it was taken back and the turn is open.
+- The lines of `sqs_vqm_fn` are held to 85 % in the coverage check instead
+  of 90 % (87.8 %, 65 of 74, in the last coverage run), because Verilator
+  counts no case item of a function that ends in a return, and 9 of its line
+  points are such items (doc/coverage.rst).
