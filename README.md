@@ -241,11 +241,11 @@ shipped size.
 
 | sizes (tags/queues/engines) | make command | slack | area | cells | registers | macros |
 | --- | --- | --- | --- | --- | --- | --- |
-| 1024/64/4 | `make synth` | 8 ps | 25,572.8 um2 | 150,226 | 31,972 | 22 |
-| 64/1/1 | `make synth NUM_TAGS=64 NUM_IOQ=1 NUM_DMA=1` | 1 ps | 8,113.6 um2 | 56,320 | 16,281 | 0 |
-| 4096/128/8 | `make synth NUM_TAGS=4096 NUM_IOQ=128 NUM_DMA=8` | 36 ps | 77,405.1 um2 | 315,696 | 60,717 | 137 |
-| 64/128/8 | `make synth NUM_TAGS=64 NUM_IOQ=128 NUM_DMA=8` | 10 ps | 28,419.5 um2 | 214,388 | 46,236 | 1 |
-| 4096/1/1 | `make synth NUM_TAGS=4096 NUM_IOQ=1 NUM_DMA=1` | 17 ps | 39,320.7 um2 | 123,711 | 24,701 | 88 |
+| 1024/64/4 | `make synth` | 24 ps | 25,528.5 um2 | 149,425 | 31,966 | 22 |
+| 64/1/1 | `make synth NUM_TAGS=64 NUM_IOQ=1 NUM_DMA=1` | 2 ps | 8,089.2 um2 | 55,804 | 16,275 | 0 |
+| 4096/128/8 | `make synth NUM_TAGS=4096 NUM_IOQ=128 NUM_DMA=8` | 26 ps | 77,534.9 um2 | 319,550 | 60,711 | 137 |
+| 64/128/8 | `make synth NUM_TAGS=64 NUM_IOQ=128 NUM_DMA=8` | 12 ps | 28,410.9 um2 | 214,310 | 46,231 | 1 |
+| 4096/1/1 | `make synth NUM_TAGS=4096 NUM_IOQ=1 NUM_DMA=1` | 8 ps | 38,707.5 um2 | 116,198 | 24,698 | 88 |
 
 `make gls` runs the netlist of `make synth` at 1024/64/4 in the simulator with
 the platform's cell models: on the netlist of this release the top-level test
@@ -279,7 +279,7 @@ violations with it (see the known issues). The figures of each unit and the floo
 | sqs_qctx | 1024/64/4 | 11,517 | 656.8 / 42.4 ps | 783.4 / 22.7 ps | 0 | proved |
 | sqs_evt | 1024/64/4 | 35,510 | 355.7 / 41.4 ps | 622.9 / 17.5 ps | 0 | proved |
 | sqs_dmq | 1024/64/3 | 38,727 | 735.6 / 22.6 ps | 820.9 / 9.3 ps | 0 | proved |
-| sqs_tag | 1024/16/4 | 56,325 | 217.2 / 36.3 ps | 521.2 / 13.2 ps | 0 | proved |
+| sqs_tag | 1024/16/4 | 50,051 | 316.3 / 51.9 ps | 603.0 / 10.3 ps | 0 | proved |
 
 `make formal` proves at 4 tags, 2 queues and 1 engine per direction that the
 in-flight table keeps its per-queue lists consistent, ends every command
