@@ -511,7 +511,9 @@ The table has two lanes in a two-stage pipeline. The insert lane takes one
 insert per cycle. The main lane takes one other operation per cycle, chosen
 round robin among the descriptor ports, the done ports and the completion
 port, alternating with walk steps while both wait, so that a walk wins at
-least every second cycle that no abort takes. An abort from event handling
+least every second cycle that no abort takes. A walk step that is dropped
+because its tag is unlinked in the same cycle is no win, so the walk keeps its
+turn, also among several walks. An abort from event handling
 wins over every other source, so that aborts raised by done reports can never
 pile up behind them. From the second cycle of silent mode an abort needs no
 room in any output buffer. A done or descriptor port held for a pending abort

@@ -279,8 +279,7 @@ test                        stimulus
                             entry carrying the whole argument
 ``tag_walk_turn_1024``      completion requests racing a delete walk at its list
                             head, with one walk and with two, the walk's kept
-                            steps counted against the requests taken (a known
-                            issue, see the README)
+                            steps counted against the requests taken
 ``ram_*``                   reads and writes of one macro word in one cycle, at
                             one address and at two, with a macro model that
                             returns X for such a read

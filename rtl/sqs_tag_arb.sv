@@ -56,6 +56,16 @@ module sqs_tag_arb
 
   logic                      silent_r;
   logic                      walk_turn_r;
+  logic                      walk_turn_last_r;
+  logic                      walk_turn;
+  logic                      walk_pick_r;
+  logic                      walk_retry;
+  logic     [  NUM_WALK-1:0] walk_mask_r;
+  logic     [  NUM_WALK-1:0] walk_mask_last_r;
+  logic     [  NUM_WALK-1:0] walk_mask;
+  logic     [  NUM_WALK-1:0] walk_masked;
+  logic     [  NUM_WALK-1:0] walk_grant;
+  logic     [    SLOT_W-1:0] walk_grant_idx;
   logic     [    NUM_DE-1:0] edesc_room_r;
   logic     [    NUM_DE-1:0] done_room_r;
   logic                      cancel_room_r;
@@ -157,31 +167,56 @@ module sqs_tag_arb
       .o_any      (rest_any)
   );
 
-  sqs_rr_arb #(
-      .N(NUM_WALK)
-  ) u_walk_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (walk_req),
-      .i_advance  (pick_walk),
-      .o_grant    (o_walk_grant),
-      .o_grant_idx(o_walk_grant_idx),
-      .o_any      (walk_any)
-  );
+  // A walk step dropped in stage 1 is no win, so the walk's turn and the slot
+  // pointer go back to where they stood before it. The drop is seen a cycle
+  // late from an empty stage 2, which keeps the late keep decision off these
+  // flops and off the read address path.
+  assign walk_retry = walk_pick_r && !i_s2_valid;
+  assign walk_turn = walk_retry ? walk_turn_last_r : walk_turn_r;
+  assign walk_mask = walk_retry ? walk_mask_last_r : walk_mask_r;
+
+  // walk slots, round robin from the slot after the last kept step
+  assign walk_masked = walk_req & walk_mask;
+  assign walk_grant = (|walk_masked) ? walk_masked & (~walk_masked + 1'b1)
+      : walk_req & (~walk_req + 1'b1);
+  assign walk_any = |walk_req;
+
+  always_comb begin
+    walk_grant_idx = '0;
+    for (int slot = 0; slot < NUM_WALK; slot++) begin
+      walk_grant_idx |= walk_grant[slot] ? SLOT_W'(unsigned'(slot)) : '0;
+    end
+  end
 
   // lane choice
   // An abort wins whenever it can go, and walks take turns with the other
   // sources. Every abort follows a done report or a lane event, which bounds
   // how long aborts can hold a walk off.
   assign pick_abort = i_alive && i_abt_valid && abort_ok;
-  assign pick_walk  = !pick_abort && walk_any && (!rest_any || walk_turn_r);
+  assign pick_walk  = !pick_abort && walk_any && (!rest_any || walk_turn);
   assign pick_rest  = !pick_abort && rest_any && !pick_walk;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      walk_turn_r <= 1'b0;
-    end else if (!pick_abort && walk_any && rest_any) begin
-      walk_turn_r <= !pick_walk;
+      walk_pick_r      <= 1'b0;
+      walk_turn_r      <= 1'b0;
+      walk_turn_last_r <= 1'b0;
+      walk_mask_r      <= '1;
+      walk_mask_last_r <= '1;
+    end else begin
+      walk_pick_r      <= pick_walk;
+      walk_turn_last_r <= walk_turn;
+      walk_mask_last_r <= walk_mask;
+      if (!pick_abort && walk_any && rest_any) begin
+        walk_turn_r <= !pick_walk;
+      end else begin
+        walk_turn_r <= walk_turn;
+      end
+      if (pick_walk) begin
+        walk_mask_r <= ~(walk_grant | (walk_grant - 1'b1));
+      end else begin
+        walk_mask_r <= walk_mask;
+      end
     end
   end
 
@@ -212,6 +247,8 @@ module sqs_tag_arb
   assign o_pick_abort = pick_abort;
   assign o_pick_walk = pick_walk;
   assign o_rest_grant = rest_grant;
+  assign o_walk_grant = walk_grant;
+  assign o_walk_grant_idx = walk_grant_idx;
   assign o_valid = s1_valid;
   assign o_kind = s1_kind;
   assign o_de = s1_de;
@@ -227,6 +264,20 @@ module sqs_tag_arb
   a_walk_turn :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       walk_any && rest_any && pick_rest ##1 walk_any && rest_any && !pick_abort |-> pick_walk);
+  a_dropped_step_retried :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_walk && rest_any ##1 !i_s2_valid && walk_any && !pick_abort |-> pick_walk);
+  a_dropped_slot_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_walk ##1 !i_s2_valid && pick_walk && $stable(
+      walk_req
+  ) |-> $stable(
+      walk_grant
+  ));
+  a_walk_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(walk_grant));
+  a_walk_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (walk_grant & ~walk_req) == '0);
   a_held_not_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_edone_ready & i_done_hold) == '0 && (o_desc_ready & i_de_hold) == '0);

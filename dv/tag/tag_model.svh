@@ -1079,7 +1079,8 @@ class tag_model;
         foreach (mark.life.worlds[i]) begin
           bit owes = 1'b0;
           for (int j = 0; j < mark.life.worlds[i].due[stream].size(); j++) begin
-            owes |= mark.life.worlds[i].due[stream][j].seq == mark.seq;
+            owes |= mark.life.worlds[i].due[stream][j].seq == mark.seq
+                && order_key(stream, mark.life.worlds[i].due[stream][j]) == key;
           end
           if (!owes) begin
             kept.push_back(mark.life.worlds[i]);
