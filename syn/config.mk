@@ -18,14 +18,16 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
-# The table's macros stand in columns with their pin edges facing west, and
-# the power grid keeps its M5 straps off those edges.
+# The table's macros stand in columns and the tile's macro against the east
+# edge, every pin edge facing west and off the M5 tracks, and the power grid
+# keeps its M5 straps off those edges.
 ifeq ($(DESIGN_NAME),sqs_tag)
 export CORE_UTILIZATION ?= 35
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))sqs_tag_macros.tcl
 export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn.tcl
 else ifeq ($(DESIGN_NAME),sqs_ram_tile)
 export CORE_UTILIZATION ?= 20
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))tile/sqs_ram_tile_macros.tcl
 export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn.tcl
 else
 export CORE_UTILIZATION ?= 50

@@ -266,10 +266,9 @@ The 22 macros of `sqs_tag` are placed in
 columns by a script of the layout settings, with their pin edges clear of
 other macros and of the power straps, because the placer's own floorplans
 left hundreds of router violations at those edges. A single macro with a
-register on every pin and the placer's own floorplan (`make pnr-sqs_ram_tile`)
-routed clean with the wrapper before its hold register, and leaves 272 router
-violations with it (see the known issues). The figures of each unit and the floorplan of the table are in
-[syn/README.rst](syn/README.rst).
+register on every pin (`make pnr-sqs_ram_tile`) is placed by a script of its
+own on the same track grid and routes clean. The figures of each unit and the
+floorplans of the table and the tile are in [syn/README.rst](syn/README.rst).
 
 | unit | size | cells | WC setup / hold | BC setup / hold | DRC | equivalence |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -429,13 +428,6 @@ release.
   does not bound. `vqm_fn_teardown_paced` allows NUM_PQ + NUM_FN + 8 cycles
   and saw one VF send four CQ deletes while another had been ready in the
   model for up to 57 cycles.
-- `make pnr-sqs_ram_tile`, a single RAM wrapper of 128 by 64 bits with a
-  register on every port, no longer routes clean since the wrapper gained the
-  hold register that keeps a macro word from being read in the cycle it is
-  written: the router leaves 272 violations at obstructions and pins after
-  four rounds, and the report step stops on 59 shorts. It was run once. The
-  table itself (`make pnr-sqs_tag`), with its macros placed in columns, routes
-  with no violation.
 - `tag_walk_turn_1024` fails: a delete walk whose step is picked while stage 2
   unlinks the tag it reads has the step dropped, and the main lane's turn and
   the pointer among walks still move on, so a walk racing completion requests
