@@ -380,7 +380,13 @@ order, staying on a function while its deficit is positive and it has an
 eligible SQ. When no eligible function has a positive deficit, a new round
 adds to the deficit of every eligible function its weight (1 to 255) times
 the smallest power of two that makes every such deficit positive, so rounds
-need no idle cycle and the shares follow the weights. A function that is not
+need no idle cycle and the shares follow the weights. The ring order then goes
+on from the function after the one served last. Only a grant is a turn. The
+cycles in which a grant waits on ``o_fetch`` for ``i_fetch_ready`` move the
+ring on for no function, and a grant that the scheduler prepares but does not
+offer, because it would be empty or is no longer allowed, leaves the turn with
+its function. The order of the grants therefore does not depend on how often
+the fetch engine is ready. A function that is not
 eligible while it still has entries waiting keeps its deficit, so a function
 that waited for slots is served by its weight once slots are free. A function
 with no entry waiting in any SQ has its deficit set to 0. Inside a function

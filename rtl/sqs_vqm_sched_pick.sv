@@ -45,8 +45,8 @@ module sqs_vqm_sched_pick
   localparam logic [NEED_W-1:0] NEED_MAX = NEED_W'(63);
 
   // function pick
-  logic signed [    DEF_W-1:0]                deficit_r       [NUM_FN];
-  logic signed [    DEF_W-1:0]                deficit_nxt     [NUM_FN];
+  logic signed [    DEF_W-1:0]                deficit_r        [NUM_FN];
+  logic signed [    DEF_W-1:0]                deficit_nxt      [NUM_FN];
   logic        [   NUM_FN-1:0]                cur_onehot_r;
   logic        [     FN_W-1:0]                cur_r;
   logic        [   NUM_FN-1:0]                ready;
@@ -71,6 +71,14 @@ module sqs_vqm_sched_pick
   logic        [   NUM_FN-1:0]                fn_onehot_r;
   logic        [   NUM_FN-1:0]                pick_onehot_r;
   logic        [   NUM_FN-1:0]                charge_onehot_r;
+
+  // function picks of the cycle before, made again after a hold
+  logic                                       replay_r;
+  logic                                       resume_r;
+  logic                                       turn_frozen;
+  logic                                       fn_valid_back_r;
+  logic        [     FN_W-1:0]                fn_back_r;
+  logic        [   NUM_FN-1:0]                fn_onehot_back_r;
 
   // queue pick
   logic        [   NUM_PQ-1:0]                own;
@@ -122,10 +130,17 @@ module sqs_vqm_sched_pick
     end
   end
 
-  assign stay = |(ready & cur_onehot_r);
+  // A pick that is not taken is no turn. A held pick register throws away the
+  // function pick of its cycle, which is seen one cycle late. The function
+  // stage then stands still for two cycles and repeats its last two picks, so
+  // that the picks reach the queue stage as if the hold had not been. A dropped
+  // pick puts the turn back on its function, which the arbiter is handed as its
+  // only request, and the next pick is made from there.
+  assign turn_frozen = replay_r || resume_r;
+  assign stay = |(ready & cur_onehot_r) && !pick_dropped_r;
   assign refill = !(|ready) && (|i_fn_elig);
-  assign arb_req = (|ready) ? ready : i_fn_elig;
-  assign arb_move = !stay && arb_any;
+  assign arb_req = pick_dropped_r ? charge_onehot_r : (|ready) ? ready : i_fn_elig;
+  assign arb_move = !stay && arb_any && (pick_dropped_r || !turn_frozen);
 
   sqs_rr_arb #(
       .N(NUM_FN)
@@ -170,7 +185,8 @@ module sqs_vqm_sched_pick
       end
     end
     for (int f = 0; f < NUM_FN; f++) begin
-      fill[f] = (refill && i_fn_elig[f]) ? FILL_W'(i_fn_weight[f]) << shift_r : '0;
+      fill[f] = (refill && !turn_frozen && !pick_dropped_r && i_fn_elig[f]) ?
+          FILL_W'(i_fn_weight[f]) << shift_r : '0;
     end
   end
 
@@ -201,16 +217,38 @@ module sqs_vqm_sched_pick
       fn_r         <= '0;
       fn_onehot_r  <= '0;
     end else begin
-      deficit_r   <= deficit_nxt;
-      above_r     <= above_nxt;
-      shift_r     <= shift;
-      fn_valid_r  <= arb_any;
-      fn_r        <= stay ? cur_r : arb_idx;
-      fn_onehot_r <= stay ? cur_onehot_r : arb_grant;
+      deficit_r <= deficit_nxt;
+      above_r   <= above_nxt;
+      shift_r   <= shift;
+      if (pick_dropped_r) begin
+        fn_valid_r  <= 1'b0;
+        fn_r        <= arb_idx;
+        fn_onehot_r <= '0;
+      end else if (turn_frozen) begin
+        fn_valid_r  <= fn_valid_back_r;
+        fn_r        <= fn_back_r;
+        fn_onehot_r <= fn_onehot_back_r;
+      end else begin
+        fn_valid_r  <= arb_any;
+        fn_r        <= stay ? cur_r : arb_idx;
+        fn_onehot_r <= stay ? cur_onehot_r : arb_grant;
+      end
       if (arb_move) begin
         cur_onehot_r <= arb_grant;
         cur_r        <= arb_idx;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fn_valid_back_r  <= 1'b0;
+      fn_back_r        <= '0;
+      fn_onehot_back_r <= '0;
+    end else begin
+      fn_valid_back_r  <= fn_valid_r;
+      fn_back_r        <= fn_r;
+      fn_onehot_back_r <= fn_onehot_r;
     end
   end
 
@@ -248,7 +286,9 @@ module sqs_vqm_sched_pick
   // A legal pick waits while the fetch output is busy, so the next grant is
   // the one whose turn it is. A dropped pick puts the mask back. The drop is
   // seen a cycle late to keep the sizing off the mask's path, so the pick made
-  // from the moved mask in that cycle is dropped too.
+  // from the moved mask in that cycle is dropped too. The pick made in the
+  // cycle after a hold comes from a function turn that has run one pick ahead,
+  // and it is dropped as well.
   assign pick_valid = pick_valid_r && !pick_dropped_r;
   assign pick_hold  = pick_valid && i_pick_hold;
 
@@ -257,7 +297,7 @@ module sqs_vqm_sched_pick
     rr_mask_nxt = rr_mask_r;
     if (pick_dropped_r) begin
       rr_mask_nxt = rr_restore_r;
-    end else if (!pick_hold && fn_valid_r && !admin_ok && (|io_req)) begin
+    end else if (!pick_hold && !replay_r && fn_valid_r && !admin_ok && (|io_req)) begin
       rr_mask_nxt = (rr_mask_r & ~own) | (io_after & own);
     end
   end
@@ -268,6 +308,8 @@ module sqs_vqm_sched_pick
       rr_before_r     <= '1;
       rr_restore_r    <= '1;
       pick_dropped_r  <= 1'b0;
+      replay_r        <= 1'b0;
+      resume_r        <= 1'b0;
       pick_valid_r    <= 1'b0;
       pick_fn_r       <= '0;
       pick_onehot_r   <= '0;
@@ -277,11 +319,13 @@ module sqs_vqm_sched_pick
     end else begin
       rr_mask_r       <= rr_mask_nxt;
       pick_dropped_r  <= pick_valid && !i_pick_hold && !i_pick_taken;
+      replay_r        <= pick_hold && !replay_r;
+      resume_r        <= replay_r;
       charge_onehot_r <= pick_onehot_r;
       if (!pick_hold) begin
         rr_before_r   <= rr_mask_r;
         rr_restore_r  <= rr_before_r;
-        pick_valid_r  <= pq_valid && !pick_dropped_r;
+        pick_valid_r  <= pq_valid && !pick_dropped_r && !replay_r;
         pick_fn_r     <= fn_r;
         pick_onehot_r <= fn_onehot_r;
         pick_pq_r     <= pq_idx;
@@ -320,6 +364,22 @@ module sqs_vqm_sched_pick
       pick_hold |=> pick_valid_r && $stable({pick_fn_r, pick_pq_r, pick_cq_r}));
   a_stay_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stay |-> i_fn_elig[cur_r]);
+
+  // function turn under holds and drops
+  a_frozen_turn_stands :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      turn_frozen && !pick_dropped_r |=> $stable(cur_onehot_r));
+  a_held_picks_repeated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_hold && !replay_r |=> ##1 {fn_valid_r, fn_onehot_r} == $past({fn_valid_r, fn_onehot_r}, 2)
+      ##1 ($past(pick_dropped_r) || {fn_valid_r, fn_onehot_r} == $past({fn_valid_r, fn_onehot_r}, 2)));
+  a_drop_turn_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_dropped_r |=> cur_onehot_r == $past(charge_onehot_r) && !fn_valid_r);
+  a_drop_offered_again :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_dropped_r ##1 (ready & cur_onehot_r) != '0 |=> fn_valid_r
+      && fn_onehot_r == $past(cur_onehot_r));
 `endif
 
 endmodule

@@ -12,13 +12,16 @@ module tb_sqs_vqm_sched;
   localparam int PACED_GRANTS = 400;
   localparam int PACED_SQS = (NUM_PQ > 4) ? 4 : NUM_PQ - 1;
   localparam int TABLE_WAIT = 400;
+  localparam int RING_GRANTS = 120;
+  localparam int RING_SPARE = NUM_FN - 1;
 
   typedef enum int {
     PHASE_RANDOM,
     PHASE_RATE,
     PHASE_SPARSE,
     PHASE_SHARE,
-    PHASE_PACED
+    PHASE_PACED,
+    PHASE_RING
   } phase_e;
 
   // a grant taken by the fetch engine
@@ -303,6 +306,9 @@ module tb_sqs_vqm_sched;
   int starved = 0;
   int fn_commands[NUM_FN];
   int paced_order[$];
+  int ring_fn[$];
+  int ring_count[$];
+  string test_name = "";
   int sq_outstanding[NUM_PQ];
   int cq_posted[NUM_PQ];
   int delete_wait[NUM_PQ];
@@ -508,6 +514,10 @@ module tb_sqs_vqm_sched;
         check_grant();
         if (phase == PHASE_PACED) begin
           paced_order.push_back(int'(fetch_pq));
+        end
+        if (phase == PHASE_RING) begin
+          ring_fn.push_back(int'(fetch_fn));
+          ring_count.push_back(int'(fetch_count));
         end
       end
       apply_events(0, events_now);
@@ -1010,6 +1020,203 @@ module tb_sqs_vqm_sched;
     end
   endtask
 
+  // Functions in ring order as the rule of fetch scheduling serves them: the
+  // current function while its deficit is positive, else the next function of
+  // the ring with a positive deficit, after a new round when none has one.
+  // The first grant only sets the place in the ring.
+  function automatic int ring_errors(input int members[$], input int weights[$]);
+    int deficit[NUM_FN];
+    int weight[NUM_FN];
+    bit member[NUM_FN];
+    int cur;
+    int errors_seen;
+    for (int f = 0; f < NUM_FN; f++) begin
+      deficit[f] = 0;
+      weight[f]  = 0;
+      member[f]  = 1'b0;
+    end
+    foreach (members[i]) begin
+      member[members[i]] = 1'b1;
+      weight[members[i]] = weights[i];
+    end
+    cur = -1;
+    errors_seen = 0;
+    foreach (ring_fn[n]) begin
+      int expected;
+      bit positive;
+      positive = 1'b0;
+      for (int f = 0; f < NUM_FN; f++) begin
+        positive |= member[f] && deficit[f] > 0;
+      end
+
+      // new round: weight times the smallest power of two that leaves every deficit positive
+      if (!positive) begin
+        int shift;
+        bit fits;
+        shift = 0;
+        do begin
+          fits = 1'b1;
+          for (int f = 0; f < NUM_FN; f++) begin
+            fits &= !member[f] || deficit[f] + (weight[f] << shift) > 0;
+          end
+          shift += fits ? 0 : 1;
+        end while (!fits);
+        for (int f = 0; f < NUM_FN; f++) begin
+          deficit[f] += member[f] ? weight[f] << shift : 0;
+        end
+      end
+
+      // stay, or the next function of the ring with a positive deficit
+      expected = -1;
+      if (cur < 0) begin
+        expected = member[ring_fn[n]] ? ring_fn[n] : -1;
+      end else if (positive && deficit[cur] > 0) begin
+        expected = cur;
+      end else begin
+        for (int step = 1; step <= NUM_FN && expected < 0; step++) begin
+          int f;
+          f = (cur + step) % NUM_FN;
+          expected = (member[f] && deficit[f] > 0) ? f : -1;
+        end
+      end
+
+      if (ring_count[n] != GRANT_MAX || ring_fn[n] != expected) begin
+        errors_seen++;
+        if (errors_seen <= 3) begin
+          string text;
+          text = "";
+          for (int back = (n > 12) ? n - 12 : 0; back <= n; back++) begin
+            text = {text, $sformatf(" %0d", ring_fn[back])};
+          end
+          $display(
+              "  grant %0d: fn %0d of %0d entries, the rule gives fn %0d; functions up to it:%s",
+              n, ring_fn[n], ring_count[n], expected, text);
+        end
+      end
+      cur = ring_fn[n];
+      deficit[cur] -= ring_count[n];
+    end
+    return errors_seen;
+  endfunction
+
+  // One I/O SQ of each member function kept full, every entry dropped at the
+  // fetch, and the fetch engine ready for one cycle in every period. The
+  // fence holds the functions back until every SQ is full, so that all of
+  // them start the first round together.
+  task automatic run_ring(input int period, input int members[$], input int weights[$]);
+    int spare_base;
+    int out_of_turn;
+    longint stop;
+    phase_e phase_before;
+    string text;
+    logic [NUM_FN-1:0][PQ_W-1:0] base_next;
+    logic [NUM_FN-1:0][PQ_CNT_W-1:0] count_next;
+    logic [NUM_FN-1:0][WEIGHT_W-1:0] weight_next;
+    logic [NUM_PQ-1:0][FN_W-1:0] owner_next;
+    base_next   = '0;
+    count_next  = '0;
+    weight_next = {NUM_FN{WEIGHT_W'(1)}};
+    owner_next  = '0;
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      sq_busy[pq] = 1'b0;
+    end
+    foreach (members[i]) begin
+      base_next[members[i]] = PQ_W'(2 * i);
+      count_next[members[i]] = PQ_CNT_W'(2);
+      weight_next[members[i]] = WEIGHT_W'(weights[i]);
+      owner_next[2*i] = FN_W'(members[i]);
+      owner_next[2*i+1] = FN_W'(members[i]);
+      sq_busy[2*i+1] = 1'b1;
+    end
+    spare_base = 2 * members.size();
+    base_next[RING_SPARE] = PQ_W'(spare_base);
+    count_next[RING_SPARE] = PQ_CNT_W'(NUM_PQ - spare_base);
+    for (int pq = spare_base; pq < NUM_PQ; pq++) begin
+      owner_next[pq] = FN_W'(RING_SPARE);
+    end
+    fn_base <= base_next;
+    fn_count <= count_next;
+    pq_owner <= owner_next;
+    pq_owned <= '1;
+    fn_weight <= weight_next;
+    fn_min <= '0;
+    fn_cap <= {NUM_FN{SLOT_W'(NUM_TAGS)}};
+    fn_grant_ok <= '1;
+    gfence <= 1'b1;
+    keep_full = 1'b1;
+    drop_pct = 100;
+    refuse_pct = 0;
+    rel_drop_pct = 0;
+    tail_pct = 100;
+    adv_pct = 100;
+    toggle_per_mille = 0;
+    fence_per_mille = 0;
+    delete_per_mille = 0;
+    ready_period = period;
+    create_queues(4095, 4095, 4095, 4095);
+    repeat (50) begin
+      @(posedge clk);
+      cycle++;
+      drive_cycle();
+      gfence <= 1'b1;
+    end
+
+    ring_fn.delete();
+    ring_count.delete();
+    phase_before = phase;
+    phase = PHASE_RING;
+    stop = cycle + longint'(4 * RING_GRANTS * period);
+    while (ring_fn.size() < RING_GRANTS && cycle < stop) begin
+      run_cycles(1);
+      gfence <= 1'b0;
+    end
+    phase = phase_before;
+    out_of_turn = ring_errors(members, weights);
+
+    text = "";
+    foreach (members[i]) begin
+      text = {text, $sformatf(" %0d:%0d", members[i], weights[i])};
+    end
+    $display(
+        "ring of functions (fn:weight)%s, fetch ready every %0d cycles: %0d grants, %0d out of turn",
+        text, period, ring_fn.size(), out_of_turn);
+    check(ring_fn.size() >= RING_GRANTS, $sformatf(
+          "%0d grants of %0d in the ring check", ring_fn.size(), RING_GRANTS));
+    check(out_of_turn == 0, $sformatf(
+          "%0d grants out of ring order, fetch ready every %0d cycles", out_of_turn, period));
+
+    ready_period = 0;
+    keep_full = 1'b0;
+    drain_and_clear();
+  endtask
+
+  // three to five functions under every period up to 5, the fetch ready in every cycle first
+  task automatic run_ring_cases(input bit weighted);
+    if (NUM_FN < 16 || NUM_PQ < 16) begin
+      $fatal(1, "the ring check needs 16 functions and 16 queues");
+    end
+    for (int period = 1; period <= 5; period++) begin
+      if (weighted) begin
+        run_ring(period, '{2, 5, 11}, '{1, 3, 2});
+        run_ring(period, '{0, 3, 6, 8, 13}, '{4, 1, 2, 1, 3});
+      end else begin
+        run_ring(period, '{0, 1, 2}, '{1, 1, 1});
+        run_ring(period, '{1, 4, 7, 9}, '{1, 1, 1, 1});
+        run_ring(period, '{3, 5, 6, 10, 14}, '{2, 2, 2, 2, 2});
+      end
+    end
+  endtask
+
+  task automatic finish();
+    wait (table_done);
+    if (errors == 0) begin
+      $display("PASS");
+    end else begin
+      $fatal(1, "FAIL: %0d errors", errors);
+    end
+    $finish;
+  endtask
+
   task automatic run_cycles(input int count);
     for (int n = 0; n < count; n++) begin
       @(posedge clk);
@@ -1069,6 +1276,16 @@ module tb_sqs_vqm_sched;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+
+    // ring order of the functions alone
+    void'($value$plusargs("TEST=%s", test_name));
+    if (test_name == "fn_ring" || test_name == "fn_ring_weighted") begin
+      run_ring_cases(test_name == "fn_ring_weighted");
+      finish();
+    end else if (test_name != "") begin
+      $fatal(1, "unknown test %s", test_name);
+    end
+
     create_queues(1, 63, 1, 40);
     run_cycles(RANDOM_CYCLES);
     $display("random: %0d grants, %0d commands", grants, grant_commands);
@@ -1167,15 +1384,7 @@ module tb_sqs_vqm_sched;
     // round robin of the I/O SQs while the fetch engine paces the grants
     run_paced(4);
     run_paced(12);
-
-    wait (table_done);
-
-    if (errors == 0) begin
-      $display("PASS");
-    end else begin
-      $fatal(1, "FAIL: %0d errors", errors);
-    end
-    $finish;
+    finish();
   end
 
 endmodule

@@ -367,6 +367,13 @@ release.
 - After a queue clear the scheduler clamps at zero the counts that returns and
   releases of older grants would take below it. Its assertions on count wraps
   are relaxed from the clear until the next grant.
+- The scheduler sizes a new round on the deficits of the cycle before, which
+  do not yet hold the grants of the picks still in its pipeline. With unequal
+  weights a round can then leave a function's deficit at 0 or below, so that
+  the function is passed over for a round, and `vqm_sched_fn_ring_weighted`
+  fails. Sizing the round on the deficits less the picks in the pipeline
+  passes it, but puts the deficit update on the scheduler's latest path, which
+  already misses the clock in the written netlist.
 - The specification of `sqs_vqm` does not state the cycles from a function
   event on `i_fevt` to the first cycle of the VF's teardown. The reference
   model allows three cycles, and a registered admin context pick that makes
