@@ -1144,9 +1144,17 @@ the firmware FIFO head and ``i_hcmd`` could be taken in a cycle, the source
 that was not taken last is taken (round robin); after ``i_rst_n`` the firmware
 FIFO goes first. A source that cannot be taken (a DELETE_SQ of an active SQ
 with every slot busy, no room for its done entry) does not hold up the other.
-A queue fault's turn holds up both, as it holds up the FIFO. Commands start in
-the order they are taken, whatever their source, and each sees the queue state
-left by the one before it.
+Queue faults and commands take turns. The turn passes to the other side only
+when the side holding it is taken, a queue fault when its teardown starts or
+it is dropped, and the commands when either source is taken. After
+``i_rst_n`` the commands hold the turn. While the side holding the turn
+cannot go, because it waits for a slot, for room for its done entry or for the
+command before it, or has nothing to take, the other side goes instead and
+the turn stays where it is. A side that holds the turn and waits for nothing
+but a slot gets the next slot that frees, so a queue fault and a command that
+both wait for a slot get the freed slots alternately. Commands start in the order
+they are taken, whatever their source, and each sees the queue state left by
+the one before it.
 
 Every hardware command ends with exactly one entry on ``o_hdone`` (ticket, op,
 result, QID as for ``DONE``) and never with an entry in the firmware done FIFO;
@@ -1306,8 +1314,10 @@ hardware and firmware DELETE_SQ of one SQ  in the order taken; the second is
                                            runs, OK at once after it
 hardware command during a controller       taken, ends FLUSHED on ``o_hdone``
 reset sequence
-hardware command and a queue fault's turn  the queue fault first, as for the
-                                           FIFO
+hardware or firmware command and a queue   the side not taken last goes first
+fault, both able to start                  (the queue fault after a command),
+                                           and slots that free while both
+                                           wait for one go to them in turn
 completion drop and CQ post B response for both count, the count falls by two
 one CQ in one cycle                        (not below 0)
 completion drop and ``o_cqe`` transfer for both count

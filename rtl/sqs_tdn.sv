@@ -211,6 +211,14 @@ module sqs_tdn
   logic                                         qf_done;
   logic                                         qf_turn_r;
   logic                                         qf_turn;
+  logic                                         qf_wait_r;
+  logic                                         qf_claim_r;
+  logic                                         qf_needs_slot;
+  logic                                         qf_blocked;
+  logic                                         qf_slot_free;
+  logic                                         cmd_slot_free;
+  logic                                         cmd_blocked;
+  logic                                         cmd_claim;
   logic                                         qf_take;
   logic                                         qf_start;
   logic                                         qf_take_r;
@@ -243,9 +251,11 @@ module sqs_tdn
       .i_head_empty   (head_empty),
       .i_qf_turn      (qf_turn),
       .i_fw_credit_ok (credit_ok_r),
-      .i_slot_any_free(slot_any_free),
+      .i_slot_any_free(cmd_slot_free),
       .i_decide_ok    (decide_ok),
       .i_sq_state_all (sq_state_all),
+      .o_blocked      (cmd_blocked),
+      .o_slot_claim   (cmd_claim),
       .o_take         (cmd_take),
       .o_take_fw      (cmd_take_fw),
       .o_take_hw      (cmd_take_hw),
@@ -274,8 +284,13 @@ module sqs_tdn
   assign promised_nxt = promised_r + 4'(cmd_take_fw) + 4'(qf_start) - 4'(fwdone_take);
 
   // decision rights
-  assign qf_turn = qf_valid && qf_turn_r;
+  // The turn between queue faults and commands moves only when the side that
+  // holds it is taken. A side that cannot go lends its cycles to the other, but
+  // keeps the next free slot if it waits for one.
+  assign qf_turn = qf_valid && !qf_wait_r && (qf_turn_r || cmd_blocked);
   assign head_turn = !qf_turn;
+  assign qf_slot_free = slot_any_free && !(!qf_turn_r && cmd_claim);
+  assign cmd_slot_free = slot_any_free && !(qf_turn_r && qf_claim_r);
   assign decide_ok = view_settled && !i_flush;
   assign pulse_free = i_qctl_space && (end_req == '0);
 
@@ -396,7 +411,7 @@ module sqs_tdn
       end else if (qf_qid == '0 || qf_state_r != Q_ACTIVE) begin
         qf_done = 1'b1;
         qf_take = 1'b1;
-      end else if (slot_any_free && credit_ok_r && pulse_free && !head_claims_slot) begin
+      end else if (qf_slot_free && credit_ok_r && pulse_free && !head_claims_slot) begin
         qf_done  = 1'b1;
         qf_take  = 1'b1;
         qf_start = 1'b1;
@@ -404,13 +419,25 @@ module sqs_tdn
     end
   end
 
+  assign qf_needs_slot = qf_pend && qf_qid != '0 && qf_state_r == Q_ACTIVE;
+  assign qf_blocked = qf_valid && qf_needs_slot
+      && (!qf_slot_free || !credit_ok_r || head_claims_slot);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      qf_turn_r <= 1'b0;
-      qf_take_r <= 1'b0;
+      qf_turn_r  <= 1'b0;
+      qf_wait_r  <= 1'b0;
+      qf_claim_r <= 1'b0;
+      qf_take_r  <= 1'b0;
     end else begin
-      qf_turn_r <= qf_valid ? !qf_turn_r : 1'b0;
-      qf_take_r <= qf_take;
+      if (qf_done && qf_turn_r) begin
+        qf_turn_r <= 1'b0;
+      end else if (cmd_take && !qf_turn_r) begin
+        qf_turn_r <= 1'b1;
+      end
+      qf_wait_r  <= qf_blocked && !i_flush;
+      qf_claim_r <= qf_valid && !qf_done && qf_needs_slot && credit_ok_r && !i_flush;
+      qf_take_r  <= qf_take;
     end
   end
 
@@ -694,6 +721,27 @@ module sqs_tdn
       o_del_sq_start_valid |-> o_del_sq_start_sqid != '0);
   a_admin_cq_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_del_cq_valid |-> o_del_cq_cqid != '0);
+
+  // queue-fault turn
+  a_turn_to_cmd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) qf_turn_r && qf_done |=> !qf_turn_r);
+  a_turn_kept_by_qf :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) qf_turn_r && !qf_done |=> qf_turn_r);
+  a_turn_to_qf :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !qf_turn_r && cmd_take |=> qf_turn_r);
+  a_turn_kept_by_cmd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !qf_turn_r && !cmd_take |=> !qf_turn_r);
+  a_turn_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_take |-> !qf_turn);
+  a_turn_lent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      qf_valid && (qf_turn_r != qf_turn) |-> (qf_turn_r ? qf_wait_r : cmd_blocked));
+  a_slot_kept_for_qf :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_take && !i_flush && !(i_cmd_stale && cmd_take_fw) && cmd_needs_slot
+      |-> !(qf_turn_r && qf_claim_r));
+  a_slot_kept_for_cmd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) qf_start |-> !(!qf_turn_r && cmd_claim));
 `endif
 
 endmodule

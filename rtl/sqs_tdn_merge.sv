@@ -27,12 +27,14 @@ module sqs_tdn_merge
     input  logic   [    QID_W-1:0] i_hcmd_cqid,
 
     // conditions of the teardown sequencer
-    input logic                   i_head_empty,
-    input logic                   i_qf_turn,
-    input logic                   i_fw_credit_ok,
-    input logic                   i_slot_any_free,
-    input logic                   i_decide_ok,
-    input qstate_e [QID_SPAN-1:0] i_sq_state_all,
+    input  logic                   i_head_empty,
+    input  logic                   i_qf_turn,
+    input  logic                   i_fw_credit_ok,
+    input  logic                   i_slot_any_free,
+    input  logic                   i_decide_ok,
+    input  qstate_e [QID_SPAN-1:0] i_sq_state_all,
+    output logic                   o_blocked,
+    output logic                   o_slot_claim,
 
     // the command taken, to the head
     output logic                   o_take,
@@ -82,6 +84,9 @@ module sqs_tdn_merge
   logic                 hw_peek_slot_r;
   logic                 fw_can;
   logic                 hw_can;
+  logic                 fw_could;
+  logic                 hw_could;
+  logic                 blocked_r;
   logic                 hw_next_r;
   logic                 fw_take;
   logic                 hw_take;
@@ -134,6 +139,29 @@ module sqs_tdn_merge
           || (fw_peek_valid_r && i_decide_ok && !fw_peek_slot_r));
   assign hw_can = i_head_empty && !i_qf_turn && hcredit_ok_r
       && (i_flush || i_slot_any_free || (hw_peek_valid_r && i_decide_ok && !hw_peek_slot_r));
+
+  // Whether a source could be taken, for the queue-fault turn, is registered so
+  // that the turn stays a function of registers. It leaves out the turn itself
+  // and the view settling, which holds up both sides alike.
+  assign fw_could = i_cmd_valid && i_head_empty && i_fw_credit_ok
+      && (i_flush || i_cmd_stale || i_slot_any_free || (fw_peek_valid_r && !fw_peek_slot_r));
+  assign hw_could = i_hcmd_valid && i_head_empty && hcredit_ok_r
+      && (i_flush || i_slot_any_free || (hw_peek_valid_r && !hw_peek_slot_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blocked_r <= 1'b0;
+    end else begin
+      blocked_r <= !(fw_could || hw_could);
+    end
+  end
+
+  assign o_blocked = blocked_r;
+
+  // a source holds a command that waits for a slot and could be taken with one
+  assign o_slot_claim = i_head_empty
+      && ((fw_peek_valid_r && fw_peek_slot_r && i_fw_credit_ok && !i_cmd_stale)
+          || (hw_peek_valid_r && hw_peek_slot_r && hcredit_ok_r));
 
   // round robin between the two sources, the firmware FIFO first after reset
   assign o_cmd_ready = fw_can && !(i_hcmd_valid && hw_can && hw_next_r);

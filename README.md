@@ -425,11 +425,6 @@ release.
   the project simulator. Both tests and their `_small` and `_large` forms are
   marked `known_issue_verilator` until their drivers are made race-free.
 - `sqs_vqm` has no formal proofs yet, and no layout.
-- The queue-fault turn of `sqs_tdn` alternates with the firmware command
-  FIFO in every cycle, also while the queue fault cannot start for lack of a
-  slot, so which of the two gets a freed slot depends on the cycle it is
-  freed in. The specification sets no order between them, and nothing is
-  lost.
 - A VF with a teardown command to send joins the turn of the function-reset
   engine only once the range scan has looked at it, which the specification
   does not bound. `vqm_fn_teardown_paced` allows NUM_PQ + NUM_FN + 8 cycles
