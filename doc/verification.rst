@@ -280,6 +280,15 @@ test                        stimulus
 ``tag_walk_turn_1024``      completion requests racing a delete walk at its list
                             head, with one walk and with two, the walk's kept
                             steps counted against the requests taken
+``eru_delete_under_load``   one DELETE_SQ, then two at once, while every done
+                            port and the completion port offer a request in
+                            every cycle and completion requests race the walk
+                            at its next tag, the walk steps held to the bound
+                            that the main lane's turn gives and two walks
+                            alternating (``_small`` at 64/1/1)
+``eru_qf_turn``             queue faults and deletes from both command sources
+                            waiting for teardown slots freed one at a time at
+                            both cycle parities, the takers alternating
 ``ram_*``                   reads and writes of one macro word in one cycle, at
                             one address and at two, with a macro model that
                             returns X for such a read

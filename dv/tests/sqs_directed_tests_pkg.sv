@@ -20,6 +20,7 @@ package sqs_directed_tests_pkg;
   `include "sqs_test_waits.svh"
   `include "sqs_test_actions.svh"
   `include "sqs_test_status.svh"
+  `include "sqs_test_walk_load.svh"
 
   function automatic sqs_test create_directed_test(string name);
     sqs_test test = create_teardown_test(name);
@@ -58,6 +59,9 @@ package sqs_directed_tests_pkg;
     end
     if (test == null) begin
       test = create_status_test(name);
+    end
+    if (test == null) begin
+      test = create_walk_load_test(name);
     end
     return test;
   endfunction
