@@ -241,11 +241,11 @@ shipped size.
 
 | sizes (tags/queues/engines) | make command | slack | area | cells | registers | macros |
 | --- | --- | --- | --- | --- | --- | --- |
-| 1024/64/4 | `make synth` | 24 ps | 25,528.5 um2 | 149,425 | 31,966 | 22 |
-| 64/1/1 | `make synth NUM_TAGS=64 NUM_IOQ=1 NUM_DMA=1` | 2 ps | 8,089.2 um2 | 55,804 | 16,275 | 0 |
-| 4096/128/8 | `make synth NUM_TAGS=4096 NUM_IOQ=128 NUM_DMA=8` | 26 ps | 77,534.9 um2 | 319,550 | 60,711 | 137 |
-| 64/128/8 | `make synth NUM_TAGS=64 NUM_IOQ=128 NUM_DMA=8` | 12 ps | 28,410.9 um2 | 214,310 | 46,231 | 1 |
-| 4096/1/1 | `make synth NUM_TAGS=4096 NUM_IOQ=1 NUM_DMA=1` | 8 ps | 38,707.5 um2 | 116,198 | 24,698 | 88 |
+| 1024/64/4 | `make synth` | 5 ps | 25,544.8 um2 | 149,328 | 31,975 | 22 |
+| 64/1/1 | `make synth NUM_TAGS=64 NUM_IOQ=1 NUM_DMA=1` | 4 ps | 8,101.5 um2 | 55,932 | 16,284 | 0 |
+| 4096/128/8 | `make synth NUM_TAGS=4096 NUM_IOQ=128 NUM_DMA=8` | 13 ps | 77,230.1 um2 | 314,642 | 60,720 | 137 |
+| 64/128/8 | `make synth NUM_TAGS=64 NUM_IOQ=128 NUM_DMA=8` | 6 ps | 28,446.4 um2 | 215,091 | 46,240 | 1 |
+| 4096/1/1 | `make synth NUM_TAGS=4096 NUM_IOQ=1 NUM_DMA=1` | 8 ps | 38,686.6 um2 | 115,006 | 24,704 | 88 |
 
 `make gls` runs the netlist of `make synth` at 1024/64/4 in the simulator with
 the platform's cell models: on the netlist of this release the top-level test
@@ -274,11 +274,11 @@ floorplans of the table and the tile are in [syn/README.rst](syn/README.rst).
 | --- | --- | --- | --- | --- | --- | --- |
 | sqs_rst | 1024/64/4 | 1,549 | 814.1 / 13.3 ps | 893.7 / 27.8 ps | 0 | proved |
 | sqs_csr | 1024/64/4 | 5,583 | 474.7 / 22.0 ps | 756.7 / 32.2 ps | 0 | proved |
-| sqs_tdn | 1024/64/4 | 7,306 | 693.3 / 13.9 ps | 821.1 / 27.8 ps | 0 | proved |
+| sqs_tdn | 1024/64/4 | 7,272 | 698.6 / 17.5 ps | 824.2 / 29.6 ps | 0 | proved |
 | sqs_qctx | 1024/64/4 | 11,517 | 656.8 / 42.4 ps | 783.4 / 22.7 ps | 0 | proved |
 | sqs_evt | 1024/64/4 | 35,510 | 355.7 / 41.4 ps | 622.9 / 17.5 ps | 0 | proved |
 | sqs_dmq | 1024/64/3 | 38,727 | 735.6 / 22.6 ps | 820.9 / 9.3 ps | 0 | proved |
-| sqs_tag | 1024/16/4 | 50,051 | 316.3 / 51.9 ps | 603.0 / 10.3 ps | 0 | proved |
+| sqs_tag | 1024/16/4 | 56,325 | 217.2 / 36.3 ps | 521.2 / 13.2 ps | 0 | proved |
 
 `make formal` proves at 4 tags, 2 queues and 1 engine per direction that the
 in-flight table keeps its per-queue lists consistent, ends every command
@@ -430,15 +430,6 @@ release.
   does not bound. `vqm_fn_teardown_paced` allows NUM_PQ + NUM_FN + 8 cycles
   and saw one VF send four CQ deletes while another had been ready in the
   model for up to 57 cycles.
-- `tag_walk_turn_1024` fails: a delete walk whose step is picked while stage 2
-  unlinks the tag it reads has the step dropped, and the main lane's turn and
-  the pointer among walks still move on, so a walk racing completion requests
-  at its list head loses its turn (24 requests taken against 0 kept steps).
-  The specification says a walk wins at least every second cycle that no abort
-  takes. A repair that put the turn back after a dropped step passed every
-  test in the project simulator, but `tag_random_small` in Verilator then
-  stopped on the table model's order check (an output overtaken by a later
-  operation's), so it was taken back and the turn is open.
 - The lines of `sqs_vqm_fn` are held to 85 % in the coverage check instead
   of 90 % (87.8 %, 65 of 74, in the last coverage run), because Verilator
   counts no case item of a function that ends in a return, and 9 of its line
