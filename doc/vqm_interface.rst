@@ -502,8 +502,9 @@ Then:
 5. wait until no CQ of the VF exists.
 
 The teardowns of several VFs run at once and share one command per cycle,
-round robin over the VFs with a command to send, whose turn moves on only with
-a command sent. A delete that does not end
+round robin in VF order over the VFs with a command to send. A VF joins the
+turn at the latest 4 cycles after the wait of step 1 or 3 ends, and the turn
+moves on only with a command sent. A delete that does not end
 the queue (a refused DELETE_CQ, a FLUSHED result) is sent again once every
 command of the VF is done. Only after step 5 does the
 end state take effect, with its CSTS levels and FLR acknowledge. If a teardown

@@ -164,6 +164,8 @@ module sqs_vqm_fn
   logic         [    NUM_VF-1:0]                scan_sel;
   logic         [    NUM_VF-1:0]                load;
   logic         [    NUM_VF-1:0]                offer;
+  logic         [    NUM_VF-1:0]                turn_r;
+  logic         [    NUM_VF-1:0]                turn_nxt;
   logic         [    NUM_VF-1:0][     PQ_W-1:0] pick;
   logic         [    NUM_VF-1:0]                want_r;
   logic         [    NUM_VF-1:0]                want_nxt;
@@ -210,7 +212,11 @@ module sqs_vqm_fn
   logic                                         res_cq_any;
   logic                                         res_busy_any;
   logic                                         res_drained;
-  logic                                         res_settled;
+  logic         [    NUM_VF-1:0]                range_sq_any;
+  logic         [    NUM_VF-1:0]                range_cq_any;
+  logic         [    NUM_VF-1:0]                range_busy_any;
+  logic         [    NUM_VF-1:0]                range_drained;
+  logic         [    NUM_VF-1:0]                range_settled;
 
   // engine command port
   logic                                         ecmd_free;
@@ -378,6 +384,8 @@ module sqs_vqm_fn
       .i_sq_live   (i_sq_live),
       .i_cq_live   (i_cq_live),
       .i_cq_busy   (i_cq_busy),
+      .i_pq_owner  (i_pq_owner),
+      .i_pq_owned  (i_pq_owned),
       .o_sel       (scan_sel),
       .o_valid     (res_valid),
       .o_vf        (res_vf),
@@ -387,7 +395,11 @@ module sqs_vqm_fn
       .o_cq_any    (res_cq_any),
       .o_busy_any  (res_busy_any),
       .o_drained   (res_drained),
-      .o_settled   (res_settled)
+      .o_vf_sq_any (range_sq_any),
+      .o_vf_cq_any (range_cq_any),
+      .o_vf_busy   (range_busy_any),
+      .o_vf_drained(range_drained),
+      .o_vf_settled(range_settled)
   );
 
   // vf state machines
@@ -584,27 +596,6 @@ module sqs_vqm_fn
             end
           end
 
-          // A delete that sqs_eru did not carry out leaves its queue, so the
-          // walk starts again once every command of the vf is done.
-          JOB_DRAIN: begin
-            if (!res_sq_any && res_drained && !res_busy_any) begin
-              job_nxt[vf]    = JOB_DELETE_CQ;
-              cursor_nxt[vf] = pq_wide(vf_base[vf]);
-            end else if (res_sq_any && res_settled) begin
-              job_nxt[vf]    = JOB_DELETE_SQ;
-              cursor_nxt[vf] = pq_wide(vf_base[vf]);
-            end
-          end
-
-          JOB_GONE: begin
-            if (!res_cq_any) begin
-              finish = 1'b1;
-            end else if (res_settled) begin
-              job_nxt[vf]    = JOB_DELETE_CQ;
-              cursor_nxt[vf] = pq_wide(vf_base[vf]);
-            end
-          end
-
           JOB_SHN: begin
             if (res_drained && !res_busy_any) begin
               state_nxt[vf] = FN_RESETTING;
@@ -614,6 +605,50 @@ module sqs_vqm_fn
           end
 
           default: empty_set = !res_sq_any && !res_cq_any;
+        endcase
+      end
+
+      // Waits of the teardown, on the flags of the range. Inside a teardown only
+      // the queue clear changes the job ahead of this, so the clear gates the
+      // flags instead of the trigger logic, which keeps that logic's load off
+      // the path into the engine command count.
+      if (!i_q_clear) begin
+        case (job_r[vf])
+          JOB_DELETE_SQ: begin
+            if (!offer[vf] && !range_sq_any[vf]) begin
+              job_nxt[vf] = JOB_DRAIN;
+            end
+          end
+
+          JOB_DELETE_CQ: begin
+            if (!offer[vf] && !range_cq_any[vf]) begin
+              job_nxt[vf] = JOB_GONE;
+            end
+          end
+
+          // A delete that sqs_eru did not carry out leaves its queue, so the
+          // walk starts again once every command of the vf is done.
+          JOB_DRAIN: begin
+            if (!range_sq_any[vf] && range_drained[vf] && !range_busy_any[vf]) begin
+              job_nxt[vf]    = JOB_DELETE_CQ;
+              cursor_nxt[vf] = pq_wide(vf_base[vf]);
+            end else if (range_sq_any[vf] && range_settled[vf]) begin
+              job_nxt[vf]    = JOB_DELETE_SQ;
+              cursor_nxt[vf] = pq_wide(vf_base[vf]);
+            end
+          end
+
+          JOB_GONE: begin
+            if (!range_cq_any[vf]) begin
+              finish = 1'b1;
+            end else if (range_settled[vf]) begin
+              job_nxt[vf]    = JOB_DELETE_CQ;
+              cursor_nxt[vf] = pq_wide(vf_base[vf]);
+            end
+          end
+
+          default: begin
+          end
         endcase
       end
 
@@ -644,7 +679,14 @@ module sqs_vqm_fn
       fatal_seen_nxt[vf] = state_nxt[vf] == FN_RESETTING && (fatal_seen_r[vf] || fatal_now[vf]);
 
       eng_out_nxt[vf] = eng_out_r[vf] + ENG_OUT_W'(load[vf]) - ENG_OUT_W'(edone_hit);
-      stale_nxt[vf] = changed || (stale_r[vf] && !scan_sel[vf]);
+      stale_nxt[vf] = changed || job_nxt[vf] != job_r[vf] || (stale_r[vf] && !scan_sel[vf]);
+
+      // A vf takes part in the turn for the whole of a create or a walk, also
+      // while a look still searches for its next queue, so that the turn waits
+      // for it instead of passing it by. The flag is kept apart from the job to
+      // give the arbiter a register at its input.
+      turn_nxt[vf] = job_nxt[vf] == JOB_CREATE_CQ || job_nxt[vf] == JOB_CREATE_SQ
+          || job_nxt[vf] == JOB_DELETE_SQ || job_nxt[vf] == JOB_DELETE_CQ;
 
       quiet_cand      = !vf_online[vf] && (state_nxt[vf] == FN_DISABLED
           || state_nxt[vf] == FN_FAILED || state_nxt[vf] == FN_FLR_DONE);
@@ -656,7 +698,7 @@ module sqs_vqm_fn
     always_comb begin
       case (job_r[vf])
         JOB_CREATE_CQ, JOB_CREATE_SQ, JOB_DELETE_SQ, JOB_DELETE_CQ: scan_req[vf] = !want_r[vf];
-        JOB_DRAIN, JOB_GONE, JOB_SHN: scan_req[vf] = 1'b1;
+        JOB_SHN: scan_req[vf] = 1'b1;
         JOB_IDLE:
         scan_req[vf] = !empty_r[vf] && !vf_online[vf] && (state_r[vf] == FN_DISABLED
             || state_r[vf] == FN_FAILED || state_r[vf] == FN_FLR_DONE);
@@ -680,6 +722,7 @@ module sqs_vqm_fn
         empty_r[vf]      <= 1'b1;
         stale_r[vf]      <= 1'b0;
         want_r[vf]       <= 1'b0;
+        turn_r[vf]       <= 1'b0;
         rdy_r[vf]        <= 1'b0;
         cfs_r[vf]        <= 1'b0;
         shst_r[vf]       <= SHST_NORMAL;
@@ -703,6 +746,7 @@ module sqs_vqm_fn
         empty_r[vf]      <= empty_nxt[vf];
         stale_r[vf]      <= stale_nxt[vf];
         want_r[vf]       <= want_nxt[vf];
+        turn_r[vf]       <= turn_nxt[vf];
         // A teardown holds the levels of the state before it, except that CFS
         // rises when the controller of sqs_eru leaves service with CC.EN set.
         if (state_nxt[vf] != FN_RESETTING) begin
@@ -735,7 +779,7 @@ module sqs_vqm_fn
   ) u_ecmd_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (offer),
+      .i_req      (turn_r),
       .i_advance  (ecmd_load),
       .o_grant    (ecmd_grant),
       .o_grant_idx(ecmd_idx),
@@ -923,6 +967,13 @@ module sqs_vqm_fn
         o_vf_csts_rdy[vf] && o_vf_csts_cfs[vf] |-> state_r[vf] == FN_RESETTING);
     a_want_no_look :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) want_r[vf] |-> !scan_sel[vf]);
+    a_walk_in_teardown :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        job_r[vf] inside {JOB_DELETE_SQ, JOB_DRAIN, JOB_DELETE_CQ, JOB_GONE}
+        |-> state_r[vf] == FN_RESETTING);
+    a_turn_of_job :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        turn_r[vf] == (g_vf[vf].create_job || g_vf[vf].delete_job));
     a_ack_after_teardown :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
         o_vf_flr_ack[vf]

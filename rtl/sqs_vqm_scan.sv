@@ -15,10 +15,12 @@ module sqs_vqm_scan
     input logic [NUM_VF-1:0]               i_drained,
     input logic [NUM_VF-1:0]               i_settled,
 
-    // queues
-    input logic [NUM_PQ-1:0] i_sq_live,
-    input logic [NUM_PQ-1:0] i_cq_live,
-    input logic [NUM_PQ-1:0] i_cq_busy,
+    // queues and their owners
+    input logic [NUM_PQ-1:0]           i_sq_live,
+    input logic [NUM_PQ-1:0]           i_cq_live,
+    input logic [NUM_PQ-1:0]           i_cq_busy,
+    input logic [NUM_PQ-1:0][FN_W-1:0] i_pq_owner,
+    input logic [NUM_PQ-1:0]           i_pq_owned,
 
     // vf taken for a look, and the result three cycles later
     output logic [NUM_VF-1:0] o_sel,
@@ -30,10 +32,18 @@ module sqs_vqm_scan
     output logic              o_cq_any,
     output logic              o_busy_any,
     output logic              o_drained,
-    output logic              o_settled
+
+    // every vf at once, two cycles late
+    output logic [NUM_VF-1:0] o_vf_sq_any,
+    output logic [NUM_VF-1:0] o_vf_cq_any,
+    output logic [NUM_VF-1:0] o_vf_busy,
+    output logic [NUM_VF-1:0] o_vf_drained,
+    output logic [NUM_VF-1:0] o_vf_settled
 );
 
   localparam int END_W = PQ_CNT_W + 1;
+  localparam int GROUP = 16;
+  localparam int NUM_GROUP = (NUM_PQ + GROUP - 1) / GROUP;
 
   // select
   logic [  NUM_VF-1:0] busy_r;
@@ -76,7 +86,6 @@ module sqs_vqm_scan
   logic                res_cq_any_r;
   logic                res_busy_any_r;
   logic                res_drained_r;
-  logic                res_settled_r;
 
   // one look per vf at a time
   assign req = i_req & ~busy_r & {NUM_VF{!i_kill}};
@@ -179,7 +188,71 @@ module sqs_vqm_scan
     res_cq_any_r     <= |cq_in;
     res_busy_any_r   <= |(i_cq_busy & mask_r);
     res_drained_r    <= |(i_drained & mask_sel_r);
-    res_settled_r    <= |(i_settled & mask_sel_r);
+  end
+
+  // Every vf also gets its flags from the owner of each queue, reduced in
+  // groups of queues and then across groups, so that its waits end a fixed
+  // number of cycles after the queues do whatever the number of vfs.
+  for (genvar vf = 0; vf < NUM_VF; vf++) begin : g_vf_flags
+    logic [NUM_GROUP-1:0] part_sq;
+    logic [NUM_GROUP-1:0] part_cq;
+    logic [NUM_GROUP-1:0] part_cq_busy;
+    logic [NUM_GROUP-1:0] part_sq_r;
+    logic [NUM_GROUP-1:0] part_cq_r;
+    logic [NUM_GROUP-1:0] part_cq_busy_r;
+    logic                 part_drained_r;
+    logic                 part_settled_r;
+    logic                 sq_any_r;
+    logic                 cq_any_r;
+    logic                 cq_busy_r;
+    logic                 drained_r;
+    logic                 settled_r;
+
+    always_comb begin
+      part_sq = '0;
+      part_cq = '0;
+      part_cq_busy = '0;
+      for (int pq = 0; pq < NUM_PQ; pq++) begin
+        if (i_pq_owned[pq] && i_pq_owner[pq] == FN_W'(vf + 1)) begin
+          part_sq[pq/GROUP] |= i_sq_live[pq];
+          part_cq[pq/GROUP] |= i_cq_live[pq];
+          part_cq_busy[pq/GROUP] |= i_cq_busy[pq];
+        end
+      end
+    end
+
+    // a snapshot taken together, reset to waiting
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        part_sq_r      <= '1;
+        part_cq_r      <= '1;
+        part_cq_busy_r <= '1;
+        part_drained_r <= 1'b0;
+        part_settled_r <= 1'b0;
+        sq_any_r       <= 1'b1;
+        cq_any_r       <= 1'b1;
+        cq_busy_r      <= 1'b1;
+        drained_r      <= 1'b0;
+        settled_r      <= 1'b0;
+      end else begin
+        part_sq_r      <= part_sq;
+        part_cq_r      <= part_cq;
+        part_cq_busy_r <= part_cq_busy;
+        part_drained_r <= i_drained[vf];
+        part_settled_r <= i_settled[vf];
+        sq_any_r       <= |part_sq_r;
+        cq_any_r       <= |part_cq_r;
+        cq_busy_r      <= |part_cq_busy_r;
+        drained_r      <= part_drained_r;
+        settled_r      <= part_settled_r;
+      end
+    end
+
+    assign o_vf_sq_any[vf]  = sq_any_r;
+    assign o_vf_cq_any[vf]  = cq_any_r;
+    assign o_vf_busy[vf]    = cq_busy_r;
+    assign o_vf_drained[vf] = drained_r;
+    assign o_vf_settled[vf] = settled_r;
   end
 
   assign o_sel        = grant;
@@ -191,9 +264,43 @@ module sqs_vqm_scan
   assign o_cq_any     = res_cq_any_r;
   assign o_busy_any   = res_busy_any_r;
   assign o_drained    = res_drained_r;
-  assign o_settled    = res_settled_r;
 
 `ifndef SYNTHESIS
+  logic [  NUM_VF-1:0] range_sq_any;
+  logic [  NUM_VF-1:0] range_cq_any;
+  logic [  NUM_VF-1:0] range_busy_any;
+  logic [3*NUM_VF-1:0] range_flags;
+  logic [3*NUM_VF-1:0] vf_flags;
+  logic [         1:0] run_r;
+
+  assign range_flags = {range_sq_any, range_cq_any, range_busy_any};
+  assign vf_flags    = {o_vf_sq_any, o_vf_cq_any, o_vf_busy};
+
+  // edges since reset, two at most
+  always_ff @(posedge i_clk) begin
+    run_r <= i_rst_n ? {run_r[0], 1'b1} : 2'b00;
+  end
+
+  always_comb begin
+    range_sq_any   = '0;
+    range_cq_any   = '0;
+    range_busy_any = '0;
+    for (int vf = 0; vf < NUM_VF; vf++) begin
+      for (int pq = 0; pq < NUM_PQ; pq++) begin
+        if (32'(i_base[vf]) <= unsigned'(pq) && unsigned'(pq) < 32'(i_base[vf]) + 32'(i_count[vf]))
+        begin
+          range_sq_any[vf] |= i_sq_live[pq];
+          range_cq_any[vf] |= i_cq_live[pq];
+          range_busy_any[vf] |= i_cq_busy[pq];
+        end
+      end
+    end
+  end
+
+  a_vf_flags_of_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r[1] |-> vf_flags == $past(
+      range_flags, 2
+  ));
   a_sel_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_valid_r |-> $onehot(sel_r));
   a_one_look_per_vf :

@@ -125,6 +125,12 @@ interface sqs_vqm_if
   bit                            hdone_gate = 1'b1;
   logic                          hcmd_held;
 
+  // commands of the function-reset engine as it hands them on, see tb_vqm
+  logic                          ecmd_fire;
+  fw_op_e                        ecmd_op;
+  logic [FN_W-1:0]               ecmd_fn;
+  logic [PQ_W-1:0]               ecmd_pq;
+
   int                            assert_errors = 0;
   bit                            reset_seen = 1'b0;
   logic                          rst_n_d1;

@@ -41,6 +41,14 @@ module tb_vqm;
     end
   end
 
+  // The function-reset engine hands the commands it chooses to the merge with the
+  // firmware commands inside the block, several commands ahead of the port, so the
+  // tests of its turn watch that handoff.
+  assign vif.ecmd_fire = dut.u_fn.o_ecmd_valid && dut.u_fn.i_ecmd_ready;
+  assign vif.ecmd_op = dut.u_fn.o_ecmd_op;
+  assign vif.ecmd_fn = dut.u_fn.o_ecmd_fn;
+  assign vif.ecmd_pq = dut.u_fn.o_ecmd_pq;
+
   // the block sits between the host and the PF registers, between o_cqe and the CQ
   // post engine, and on the queue manager ports of sqs_eru
   assign vif.i_rst_n = eif.i_rst_n;

@@ -245,14 +245,34 @@ endclass
 class vqm_test_fn_teardown_paced extends vqm_test;
   localparam int VFS = 4;
   localparam int IO = 3;
-  localparam int LAG = NUM_PQ + NUM_FN + 8;
-  localparam int DEPTH = 4;
+  // A VF with a delete to send joins the turn of the function-reset engine within
+  // JOIN cycles. The model takes a trigger up to 3 cycles before the design does.
+  localparam int JOIN = 4;
+  localparam int LAG = JOIN + 3;
+
+  // queue pairs of each VF, its admin pair included
+  int pairs[VFS+1] = '{default: IO + 1};
+  // the other VFs are taken offline once VF 1 has no SQ left
+  bit others_late = 0;
+  bit sq_chosen[NUM_PQ];
+  bit cq_chosen[NUM_PQ];
 
   function new(string name);
     super.new(name);
   endfunction
 
-  // the teardown of the VF has a delete to send, as the model sees it
+  // an SQ of the VF still exists, as the model sees it
+  function bit has_sq(int fn);
+    for (int q = env.model.base[fn]; q < env.model.base[fn] + env.model.count[fn]; q++) begin
+      if (env.model.sq_live[q]) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // the teardown of the VF has a delete to send that the engine has not chosen yet,
+  // as the model sees it
   function bit has_delete(int fn);
     bit sq_any = 0;
     bit sq_left = 0;
@@ -262,8 +282,8 @@ class vqm_test_fn_teardown_paced extends vqm_test;
     end
     for (int q = env.model.base[fn]; q < env.model.base[fn] + env.model.count[fn]; q++) begin
       sq_any |= env.model.sq_live[q];
-      sq_left |= env.model.sq_live[q] && !env.model.sq_dying[q];
-      cq_left |= env.model.cq_live[q] && !env.model.cq_dying[q];
+      sq_left |= env.model.sq_live[q] && !env.model.sq_dying[q] && !sq_chosen[q];
+      cq_left |= env.model.cq_live[q] && !env.model.cq_dying[q] && !cq_chosen[q];
     end
     if (sq_any) begin
       return sq_left;
@@ -271,62 +291,56 @@ class vqm_test_fn_teardown_paced extends vqm_test;
     return cq_left && env.model.inflight[fn] == 0 && !env.model.range_busy(fn);
   endfunction
 
-  // Between two commands of one VF, every other VF that waited with a command all the
-  // while must have sent one too. A VF waits once it has sent a delete of the kind it
-  // still has to send, or once the model has seen it with a delete to send for LAG cycles.
-  // A command may have been chosen up to DEPTH commands before it reaches the port, so the
-  // second rule looks at the port DEPTH commands before the first of the two. LAG covers
-  // the time the reset engine takes to find a VF's next step, which the specification
-  // does not bound.
+  // The engine takes the VFs with a delete in the order of their numbers, so a delete
+  // chosen for VF b right after one for VF a passes over the VFs numbered between them,
+  // or every other VF if b is a. None of those may wait with a delete. A VF waits once
+  // it has had a delete of the kind it still has to send chosen, or once the model has
+  // seen it with a delete to send for LAG cycles by the handoff of the delete for a,
+  // because the engine chooses a command at the earliest in the cycle that it hands on
+  // the one before.
   function void check_turns(int period, int fns[$], int ops[$], longint at[$], longint since[$][VFS+1]);
     int left_sq[VFS+1];
     int left_cq[VFS+1];
-    int sent_sq[VFS+1];
-    int sent_cq[VFS+1];
-    int last[VFS+1];
+    bit sent_sq[VFS+1];
+    bit sent_cq[VFS+1];
     int errors = 0;
     string text = "";
     for (int f = 1; f <= VFS; f++) begin
-      left_sq[f] = IO + 1;
-      left_cq[f] = IO + 1;
-      sent_sq[f] = -1;
-      sent_cq[f] = -1;
-      last[f] = -1;
+      left_sq[f] = pairs[f];
+      left_cq[f] = pairs[f];
+      sent_sq[f] = 0;
+      sent_cq[f] = 0;
     end
     foreach (fns[i]) begin
       text = {text, $sformatf(" %0d%s", fns[i], (ops[i] == OP_DELETE_SQ) ? "s" : "c")};
     end
     $display("fn_teardown_paced: P = %0d, deletes by VF (s SQ, c CQ):%s", period, text);
     foreach (fns[i]) begin
-      int v = fns[i];
-      if (last[v] >= 0) begin
+      int b = fns[i];
+      if (i > 0) begin
+        int a = fns[i-1];
         for (int w = 1; w <= VFS; w++) begin
-          bit waiting = (sent_sq[w] >= 0 && sent_sq[w] < last[v] && left_sq[w] > 0)
-              || (sent_cq[w] >= 0 && sent_cq[w] < last[v] && left_cq[w] > 0)
-              || (last[v] >= DEPTH && since[i][w] >= 0 && since[i][w] + LAG <= at[last[v] - DEPTH]);
-          bit served = 0;
-          for (int k = last[v] + 1; k < i; k++) begin
-            served |= fns[k] == w;
-          end
-          if (w != v && waiting && !served && errors++ < 8) begin
-            sqs_tb_log::error($sformatf("P = %0d: delete %0d goes to VF %0d again while VF %0d waits with a command",
-                                        period, i, v, w));
+          bit passed = (w - a - 1 + VFS) % VFS < (b - a - 1 + VFS) % VFS;
+          bit waiting = (sent_sq[w] && left_sq[w] > 0) || (sent_cq[w] && left_cq[w] > 0)
+              || (since[i][w] >= 0 && since[i][w] + LAG <= at[i-1]);
+          if ((passed || (a == b && w != b)) && waiting && errors++ < 8) begin
+            sqs_tb_log::error($sformatf("P = %0d: delete %0d goes to VF %0d past VF %0d, which waits with a delete",
+                                        period, i, b, w));
           end
         end
       end
       if (ops[i] == OP_DELETE_SQ) begin
-        left_sq[v]--;
-        sent_sq[v] = (sent_sq[v] < 0) ? i : sent_sq[v];
+        left_sq[b]--;
+        sent_sq[b] = 1;
       end else begin
-        left_cq[v]--;
-        sent_cq[v] = (sent_cq[v] < 0) ? i : sent_cq[v];
+        left_cq[b]--;
+        sent_cq[b] = 1;
       end
-      last[v] = i;
     end
     for (int f = 1; f <= VFS; f++) begin
       if (left_sq[f] != 0 || left_cq[f] != 0) begin
         sqs_tb_log::error($sformatf("P = %0d: VF %0d sent %0d DELETE_SQ and %0d DELETE_CQ, expected %0d each", period,
-                                    f, IO + 1 - left_sq[f], IO + 1 - left_cq[f], IO + 1));
+                                    f, pairs[f] - left_sq[f], pairs[f] - left_cq[f], pairs[f]));
       end
     end
   endfunction
@@ -344,15 +358,22 @@ class vqm_test_fn_teardown_paced extends vqm_test;
     longint since[$][VFS+1];
     longint ready_since[VFS+1] = '{default: -1};
     bit stop = 0;
+    sq_chosen = '{default: 0};
+    cq_chosen = '{default: 0};
     wait_slot_empty();
     env.vif.hcmd_gate <= 1'b0;
     env.vif.hcmd_paced <= 1'b1;
     env.wait_cycles(2);
-    for (int f = 1; f <= VFS; f++) begin
-      env.vfw.write_ok(fn_reg(f, FN_ONLINE), 32'h0);
-      env.fn_hosts[f].forget();
-    end
     fork
+      begin
+        for (int f = 1; f <= VFS; f++) begin
+          while (f == 2 && others_late && has_sq(1)) begin
+            env.wait_cycles(1);
+          end
+          env.vfw.write_ok(fn_reg(f, FN_ONLINE), 32'h0);
+          env.fn_hosts[f].forget();
+        end
+      end
       begin
         env.wait_cycles(50);
         for (int c = 0; !stop; c++) begin
@@ -369,15 +390,24 @@ class vqm_test_fn_teardown_paced extends vqm_test;
             ready_since[f] = env.cycle;
           end
         end
-        if (env.vif.o_hcmd_valid && env.vif.i_hcmd_ready) begin
-          int f = env.model.owner((env.vif.o_hcmd_op == OP_DELETE_SQ) ? env.vif.o_hcmd_sqid : env.vif.o_hcmd_cqid);
-          if (f >= 1 && f <= VFS && env.vif.o_hcmd_op inside {OP_DELETE_SQ, OP_DELETE_CQ}) begin
+        if (env.vif.ecmd_fire && env.vif.ecmd_op inside {OP_DELETE_SQ, OP_DELETE_CQ}) begin
+          int f = env.vif.ecmd_fn;
+          if (env.vif.ecmd_op == OP_DELETE_SQ) begin
+            sq_chosen[env.vif.ecmd_pq] = 1;
+          end else begin
+            cq_chosen[env.vif.ecmd_pq] = 1;
+          end
+          if (f >= 1 && f <= VFS) begin
+            string text = "";
             fns.push_back(f);
-            ops.push_back(env.vif.o_hcmd_op);
+            ops.push_back(env.vif.ecmd_op);
             at.push_back(env.cycle);
             since.push_back(ready_since);
-            $display("fn_teardown_paced: cycle %0d delete %0d to VF %0d, VFs 1 to 4 with a delete since %0d %0d %0d %0d",
-                     env.cycle, fns.size() - 1, f, ready_since[1], ready_since[2], ready_since[3], ready_since[4]);
+            for (int w = 1; w <= VFS; w++) begin
+              text = {text, $sformatf(" %0d", ready_since[w])};
+            end
+            $display("fn_teardown_paced: cycle %0d delete %0d to VF %0d, VFs 1 to %0d with a delete since%s",
+                     env.cycle, fns.size() - 1, f, VFS, text);
           end
         end
       end
@@ -398,7 +428,7 @@ class vqm_test_fn_teardown_paced extends vqm_test;
     for (int f = 1; f <= VFS; f++) begin
       env.vfw.write_ok(fn_reg(f, FN_ONLINE), 32'h1);
       enable_vf(f);
-      for (int v = 1; v <= IO; v++) begin
+      for (int v = 1; v < pairs[f]; v++) begin
         create_io(f, v, 31, 31);
       end
     end
@@ -419,6 +449,78 @@ class vqm_test_fn_teardown_paced extends vqm_test;
     round(4);
     restart();
     round(5 + rng.below(4));
+    drain();
+  endtask
+endclass
+
+// VFs 2 to 4 with one I/O queue pair each reach their CQ deletes while VF 1 still
+// deletes many CQs, and eight more VFs wait in a normal shutdown all the while
+class vqm_test_fn_teardown_join extends vqm_test_fn_teardown_paced;
+  localparam int LONG = 12;
+  localparam int WAITERS = 8;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  virtual function void configure();
+    cfg.read_weight = 0;
+    cfg.write_weight = 0;
+    cfg.none_weight = 1;
+    cfg.cpl_delay_max = 2500;
+    cfg.msix_pct = 0;
+  endfunction
+
+  // Commands in flight on VFs 5 to 12 complete late, so that their normal shutdowns
+  // wait through the round. Their hosts ring no doorbell after the shutdown request,
+  // because the cycle in which a shutdown wait ends is not specified.
+  task hold_waiters();
+    for (int f = VFS + 1; f <= VFS + WAITERS; f++) begin
+      if (env.model.state[f] != FN_DISABLED) begin
+        expect_state(f, FN_SHN_DONE);
+        disable_vf(f);
+      end
+      enable_vf(f);
+      create_io(f, 1, 31, 31);
+    end
+    start_traffic(VFS + 1, VFS + WAITERS);
+    env.wait_cycles(1500);
+    for (int f = VFS + 1; f <= VFS + WAITERS; f++) begin
+      stop_traffic(f);
+      env.fn_hosts[f].write_cc(32'h0000_4001);
+      env.fn_hosts[f].forget();
+    end
+    env.wait_cycles(20);
+    for (int f = VFS + 1; f <= VFS + WAITERS; f++) begin
+      if (env.model.state[f] != FN_SHN_WAIT || env.model.inflight[f] == 0) begin
+        sqs_tb_log::error($sformatf("VF %0d in %s with %0d commands in flight, expected a normal shutdown waiting",
+                                    f, env.model.state[f].name(), env.model.inflight[f]));
+      end
+    end
+  endtask
+
+  virtual task body();
+    pairs = '{default: 2};
+    pairs[1] = LONG + 1;
+    others_late = 1;
+    if (NUM_VF < VFS + WAITERS || NUM_PQ < 1 + LONG + 1 + 2 * (VFS + WAITERS - 1)) begin
+      sqs_tb_log::error($sformatf("the test needs %0d VFs and %0d PQs", VFS + WAITERS,
+                                  1 + LONG + 1 + 2 * (VFS + WAITERS - 1)));
+      return;
+    end
+    bring_up(1);
+    for (int f = 1; f <= VFS + WAITERS; f++) begin
+      setup_vf(f, (f <= VFS) ? pairs[f] : 2);
+    end
+    restart();
+    hold_waiters();
+    round(4);
+    restart();
+    hold_waiters();
+    round(1);
+    for (int f = VFS + 1; f <= VFS + WAITERS; f++) begin
+      expect_state(f, FN_SHN_DONE);
+    end
     drain();
   endtask
 endclass

@@ -46,6 +46,7 @@ package vqm_tests_pkg;
     vqm_test_fn_fatal_ctrl_reset fn_fatal_ctrl_reset;
     vqm_test_fn_min_write fn_min_write;
     vqm_test_fn_teardown_paced fn_teardown_paced;
+    vqm_test_fn_teardown_join fn_teardown_join;
     vqm_test_fatal_cfs fatal_cfs;
     vqm_test_reset_first_writes reset_first_writes;
     vqm_test_sched_paced sched_paced;
@@ -103,6 +104,10 @@ package vqm_tests_pkg;
       "fn_teardown_paced": begin
         fn_teardown_paced = new(name);
         return fn_teardown_paced;
+      end
+      "fn_teardown_join": begin
+        fn_teardown_join = new(name);
+        return fn_teardown_join;
       end
       "fatal_cfs": begin
         fatal_cfs = new(name);

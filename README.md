@@ -425,11 +425,6 @@ release.
   the project simulator. Both tests and their `_small` and `_large` forms are
   marked `known_issue_verilator` until their drivers are made race-free.
 - `sqs_vqm` has no formal proofs yet, and no layout.
-- A VF with a teardown command to send joins the turn of the function-reset
-  engine only once the range scan has looked at it, which the specification
-  does not bound. `vqm_fn_teardown_paced` allows NUM_PQ + NUM_FN + 8 cycles
-  and saw one VF send four CQ deletes while another had been ready in the
-  model for up to 57 cycles.
 - The lines of `sqs_vqm_fn` are held to 85 % in the coverage check instead
   of 90 % (87.8 %, 65 of 74, in the last coverage run), because Verilator
   counts no case item of a function that ends in a return, and 9 of its line
