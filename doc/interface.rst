@@ -1274,7 +1274,8 @@ request                                    CAUSE_STATUS[DATA_ERR]
 descriptor for an ABORTING or freed tag,   dropped and counted
 or with an old generation
 insert on a draining SQ before its fence   accepted, then aborted by the walk
-acknowledge
+acknowledge                                if still in the table when the walk
+                                           comes to it
 insert after the fence acknowledge         refused, counted, PROTO_INSERT
 request with an old epoch                  dropped and counted, no change
 unlink of the tag a walk visits next       the walk moves to its successor

@@ -1085,6 +1085,18 @@ class tag_reset_test extends tag_test;
     super.new(env, name);
   endfunction
 
+  // The completion port is served at least once in every 2 * (2 * NUM_DE + 1) cycles that no
+  // abort takes, but a turn can go to a stale request or leave its tag RETIRING, so allow
+  // CPL_TURNS turns and the two pipeline stages before o_cqe.
+  localparam int CPL_TURNS = 16;
+
+  task wait_cqe_held();
+    int limit = CPL_TURNS * 2 * (2 * NUM_DE + 1) + 2;
+    for (int cycle = 0; cycle < limit && !env.now.cqe_valid; cycle++) begin
+      env.tick();
+    end
+  endtask
+
   task body();
     env.reset();
     for (int round = 0; round < 3; round++) begin
@@ -1096,6 +1108,7 @@ class tag_reset_test extends tag_test;
       // the reset lands while every output holds a transfer
       env.all_stalled(1'b1);
       ticks(30);
+      wait_cqe_held();
       expect_true(env.now.cqe_valid, "no completion held before the reset");
       env.shared.random_on = 1'b0;
       env.all_stalled(1'b0);

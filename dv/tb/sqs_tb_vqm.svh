@@ -110,6 +110,13 @@ class sqs_vqm;
 
   function void sample(longint cycle);
     now = cycle;
+
+    // A random start state leaves the outputs arbitrary up to and including the first edge
+    // that samples i_rst_n low, so nothing is taken from them before that edge has passed.
+    if (!vif.reset_seen) begin
+      return;
+    end
+
     if (current != null && vif.i_hcmd_valid && vif.o_hcmd_ready) begin
       current.taken = now;
       open.push_back(current);
