@@ -649,6 +649,8 @@ class vqm_model;
   // a hardware command taken in the cycle of the queue clear comes before it
   function void queue_clear();
     if (vif.i_q_clear) begin
+      // a doorbell checked in the cycle of the clear still sees its queue
+      doorbells_due();
       q_clear_at = cycle;
       for (int q = 0; q < NUM_PQ; q++) begin
         // sqs_eru drains its engines after the queue clear, so their bursts are its own to check
@@ -1390,10 +1392,11 @@ class vqm_model;
     if (!vif.rst_n_d1 || !vif.rst_n_d2) begin
       return;
     end
-    controller();
+    // a grant is sized before the controller change of its own cycle
     if (vif.o_fetch_valid && !fetch_offered) begin
       grant();
     end
+    controller();
     fetch_offered = vif.o_fetch_valid && !vif.i_fetch_ready;
     if (vif.i_gfence && !gfence_last) begin
       gfence_rose = cycle;

@@ -334,8 +334,9 @@
       error($sformatf("DONE entry 0x%08h matches no finished command", data));
       return;
     end
+    // done entries enter the FIFO in the order their dones return
     for (int i = 0; i < index; i++) begin
-      if (done_list[i].complete && !recent(done_list[i].done_cycle, 6)) begin
+      if (done_list[i].complete && done_list[i].done_cycle + 6 < done_list[index].done_cycle) begin
         error($sformatf("DONE entry of ticket %0d ahead of ticket %0d, which ended earlier", data[7:0],
                         done_list[i].ticket));
         break;
