@@ -4,6 +4,16 @@ class sqs_test_delete_busy extends sqs_test_directed;
     super.new(name);
   endfunction
 
+  // first queue-control command for the SQ taken at or after a cycle, -1 if none
+  function int qctl_since(int q, longint cycle);
+    foreach (probe.qctl[i]) begin
+      if (probe.qctl[i].qid == q && probe.qctl[i].cycle >= cycle) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
   virtual function void configure();
     if (!cfg.randomize()) begin
       sqs_tb_log::error("knobs did not randomize");
@@ -28,14 +38,20 @@ class sqs_test_delete_busy extends sqs_test_directed;
     int epoch;
     int ticket;
     int others;
+    int enable;
     longint started;
+    longint created;
     fw_done_t entry;
 
     start();
     bring_up();
     create_queues();
     traffic(4000);
-    wait_open(q, 2, 5000);
+
+    // The descriptors of the SQ queue behind those of the other queues, which keep the
+    // engines saturated, so with slow engine knobs its first bursts can come a whole turn
+    // of the table later. The bound is well above that turn at the slowest knobs.
+    wait_open(q, 2, 100000);
     commands_of(q, victims);
 
     // delete
@@ -61,11 +77,19 @@ class sqs_test_delete_busy extends sqs_test_directed;
         q, entry.cycle - started, victims.size(), others);
 
     // the new incarnation uses the next epoch
+    created = now();
     env.fw.create_queue(q, cq_of(q), 1'b0);
-    check(
-        probe.qctl.size() > 0 && probe.qctl[$].op == QCTL_ENABLE && probe.qctl[$].qid == q
-          && probe.qctl[$].epoch == (epoch + 1) % 16,
-        $sformatf("SQ %0d not enabled again with epoch %0d", q, (epoch + 1) % 16));
+
+    // The done entry of a create does not wait for its ENABLE to be taken, and the
+    // queue-control stream may be back-pressured, so the ENABLE can come later.
+    enable = qctl_since(q, created);
+    for (int cycles = 0; cycles < 1000 && enable < 0; cycles++) begin
+      env.wait_cycles(1);
+      enable = qctl_since(q, created);
+    end
+    check(enable >= 0 && probe.qctl[enable].op == QCTL_ENABLE
+            && probe.qctl[enable].epoch == (epoch + 1) % 16,
+          $sformatf("SQ %0d not enabled again with epoch %0d", q, (epoch + 1) % 16));
     traffic(3000);
     env.drain();
     expect_abort_count(name);
