@@ -156,6 +156,7 @@ class vqm_model;
   // registers
   vqm_dberr_t dberr[$];
   bit dberr_unsure;
+  int dberr_extra;
   int maybe_tail[int];
   int maybe_head_pq[$];
   int maybe_head[$];
@@ -246,6 +247,7 @@ class vqm_model;
     cqp_offered = 0;
     dberr.delete();
     dberr_unsure = 0;
+    dberr_extra = 0;
     maybe_tail.delete();
     maybe_head_pq.delete();
     maybe_head.delete();
@@ -961,6 +963,10 @@ class vqm_model;
       count_event(CNT_DB_LOST);
       return;
     end
+    // records the model left out may have filled the FIFO
+    if (dberr.size() + dberr_extra >= DBERR_DEPTH) begin
+      count_event(CNT_DB_LOST, 1'b1);
+    end
     record.kind = kind;
     record.fn = f;
     record.index = index;
@@ -991,12 +997,15 @@ class vqm_model;
     bit is_cq = addr[2];
     int pq = base[f] + index;
     int value = data[15:0];
-    // a queue created or removed next to the check may be seen either way
-    bit near_change = pq < NUM_PQ && cycle - queue_changed[pq] <= 1;
+    // The model applies the handshakes of a cycle before its doorbells, which the queue
+    // table of that cycle does not show yet, so a queue created or removed in the same
+    // cycle may be seen either way. A change one cycle earlier is exact.
+    bit near_change = pq < NUM_PQ && queue_changed[pq] == cycle;
     doorbells++;
     if (near_change) begin
       count_event(CNT_DB_ERR, 1'b1);
       dberr_unsure = 1;
+      dberr_extra++;
     end
     // a doorbell next to a state change may still be taken; its effect is kept aside
     if (!db_ok(f)) begin

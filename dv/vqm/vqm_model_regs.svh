@@ -357,6 +357,9 @@
     bit [31:0] want = 0;
     if (dberr_unsure) begin
       dberr_unsure = !(dberr.size() == 0 && word == VREG_DBERR_INFO && !data[31]);
+      if (!dberr_unsure) begin
+        dberr_extra = 0;
+      end
       return;
     end
     if (recent(dberr_changed, 6)) begin
