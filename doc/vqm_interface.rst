@@ -456,6 +456,11 @@ cycle. For a completion on CQ ``c`` and SQ ``s`` owned by function ``f``:
 
 A completion already in the second stage when its function's reset starts is
 passed to the CQ post engine. The posted tail of a CQ is 0 at its creation.
+``i_q_clear`` sets every posted tail to 0, and a completion taken in its cycle
+counts as taken before the clear, so it advances no tail and, if passed on,
+carries slot 0. The PF's completions still pass after the controller leaves
+READY, SHN_WAIT and SHN_DONE, and until the queue clear the tail of its admin
+CQ wraps at ``i_adm_cq_size``.
 
 Function reset
 --------------

@@ -32,8 +32,10 @@ module sqs_vqm_cpl
     input  logic [NUM_FN-1:0]              i_fn_cpl_drop,
     input  logic [NUM_PQ-1:0][  PTR_W-1:0] i_sq_head,
     input  logic [NUM_PQ-1:0][QSIZE_W-1:0] i_cq_size,
+    input  logic [ADM_SIZE_W-1:0]          i_adm_cq_size,
     input  logic                           i_cq_create_valid,
     input  logic [  PQ_W-1:0]              i_cq_create_pq,
+    input  logic                           i_q_clear,
     output logic [NUM_PQ-1:0][  PTR_W-1:0] o_cq_tail,
 
     // drops and releases
@@ -87,6 +89,8 @@ module sqs_vqm_cpl
   logic                           pass;
   logic [   PTR_W-1:0]            slot;
   logic [   PTR_W-1:0]            slot_next;
+  logic [ QSIZE_W-1:0]            wrap_size;
+  logic                           adm_open_r;
 
   assign in_take = i_cqe_valid && o_cqe_ready;
   assign out_take = out_valid_r && i_cqp_ready;
@@ -99,7 +103,12 @@ module sqs_vqm_cpl
   assign pass = move && !drop;
 
   assign slot = tail_r[in_cqid_r];
-  assign slot_next = (slot == i_cq_size[in_cqid_r]) ? '0 : slot + PTR_W'(1);
+  // The PF's admin CQ reads as size 0 once the controller leaves READY,
+  // SHN_WAIT and SHN_DONE, while its completions still come until the queue
+  // clear, so up to the clear its tail wraps at the admin size itself.
+  assign wrap_size = (in_cqid_r == '0 && adm_open_r) ? QSIZE_W'(i_adm_cq_size)
+      : i_cq_size[in_cqid_r];
+  assign slot_next = (slot == wrap_size) ? '0 : slot + PTR_W'(1);
 
   // ready is registered, so the input stage takes a completion only when it
   // will be empty or moving in the next cycle
@@ -168,8 +177,13 @@ module sqs_vqm_cpl
   end
 
   // posted tails
+  // The queue clear wins over the advance of its own cycle. A completion taken in
+  // that cycle leaves the first stage when every CQ reads size 0, so it is passed
+  // with slot 0 and leaves its tail at 0.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      tail_r <= '0;
+    end else if (i_q_clear) begin
       tail_r <= '0;
     end else begin
       if (pass) begin
@@ -178,6 +192,16 @@ module sqs_vqm_cpl
       if (i_cq_create_valid) begin
         tail_r[i_cq_create_pq] <= '0;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      adm_open_r <= 1'b0;
+    end else if (i_q_clear) begin
+      adm_open_r <= 1'b0;
+    end else if (i_cq_create_valid && i_cq_create_pq == '0) begin
+      adm_open_r <= 1'b1;
     end
   end
 
@@ -230,7 +254,10 @@ module sqs_vqm_cpl
 
   a_tail_in_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pass |-> 32'(slot) <= 32'(i_cq_size[in_cqid_r]));
+      pass |-> 32'(slot) <= 32'(wrap_size));
+
+  a_tail_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_q_clear |=> o_cq_tail == '0);
 
   a_drop_is_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

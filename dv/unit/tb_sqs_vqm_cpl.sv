@@ -53,6 +53,7 @@ module tb_sqs_vqm_cpl;
   logic [NUM_PQ-1:0][QSIZE_W-1:0] cq_size = '0;
   logic cq_create_valid = 1'b0;
   logic [PQ_W-1:0] cq_create_pq = '0;
+  logic q_clear = 1'b0;
   logic [NUM_PQ-1:0][PTR_W-1:0] cq_tail;
 
   logic cqe_drop_valid;
@@ -87,8 +88,10 @@ module tb_sqs_vqm_cpl;
       .i_fn_cpl_drop    (fn_cpl_drop),
       .i_sq_head        (sq_head),
       .i_cq_size        (cq_size),
+      .i_adm_cq_size    (ADM_SIZE_W'(cq_size[0])),
       .i_cq_create_valid(cq_create_valid),
       .i_cq_create_pq   (cq_create_pq),
+      .i_q_clear        (q_clear),
       .o_cq_tail        (cq_tail),
       .o_cqe_drop_valid (cqe_drop_valid),
       .o_cqe_drop_cqid  (cqe_drop_cqid),
@@ -301,6 +304,11 @@ module tb_sqs_vqm_cpl;
       if (cq_create_valid) begin
         tail[int'(cq_create_pq)] = 0;
         tail_known[int'(cq_create_pq)] = 1'b1;
+      end
+      if (q_clear) begin
+        for (int pq = 0; pq < NUM_PQ; pq++) begin
+          tail[pq] = 0;
+        end
       end
       if (cqe_valid && cqe_ready) begin
         stage1.push_back('{int'(cqe_cqid), int'(cqe_sqid), int'(cqe_cid), int'(cqe_status)});
@@ -537,6 +545,50 @@ module tb_sqs_vqm_cpl;
     drain();
   endtask
 
+  // A queue clear wins over the tail advance of its cycle. The completion taken in
+  // that cycle leaves the first stage after the queue table has set every size to 0.
+  task automatic test_clear();
+    int cq = int'(fn_base[0]);
+    int vf_cq = int'(fn_base[NUM_VF]);
+    bit clear_took;
+    create(cq, 7);
+    create(vf_cq, 7);
+    for (int count = 0; count < 3; count++) begin
+      send(cq, cq, 16'h0c00 + count);
+      send(vf_cq, vf_cq, 16'h0d00 + count);
+    end
+    drain();
+    check(int'(cq_tail[cq]) == 3 && int'(cq_tail[vf_cq]) == 3,
+          "posted tails not 3 before the clear");
+
+    // one completion moves on in the cycle of the clear and the next is taken in it
+    send(cq, cq, 16'h0c10);
+    cqe_valid = 1'b1;
+    cqe_cqid  = PQ_W'(vf_cq);
+    cqe_sqid  = PQ_W'(vf_cq);
+    cqe_cid   = CID_W'(16'h0d10);
+    q_clear   = 1'b1;
+    @(negedge clk);
+    clear_took = took;
+    cqe_valid = 1'b0;
+    q_clear = 1'b0;
+    cq_size = '0;
+    check(clear_took, "no completion taken in the cycle of the clear");
+    drain();
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      check(cq_tail[pq] == '0, $sformatf("cq %0d tail %0d after the clear", pq, cq_tail[pq]));
+    end
+
+    // the first completion after a new create lands at slot 0
+    create(cq, 7);
+    send(cq, cq, 16'h0c20);
+    drain();
+    check(int'(cq_tail[cq]) == 1, "posted tail not 1 after the create that follows the clear");
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      create(pq, 31);
+    end
+  endtask
+
   // random traffic with backpressure, drops and creates
   always @(negedge clk) begin
     int cq;
@@ -639,6 +691,7 @@ module tb_sqs_vqm_cpl;
     test_rate();
     test_head_held();
     test_sq_owner();
+    test_clear();
 
     // random traffic, then with owners out of base order
     run_random(RANDOM_CYCLES);

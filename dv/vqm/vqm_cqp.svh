@@ -26,6 +26,7 @@ class vqm_cqp extends sqs_engine_base;
   int posted[NUM_PQ];
   int size[NUM_PQ];
   bit phase[NUM_PQ];
+  bit cleared[NUM_PQ];
 
   int taken;
   int written;
@@ -68,6 +69,7 @@ class vqm_cqp extends sqs_engine_base;
     posted[pq] = 0;
     size[pq] = cq_size;
     phase[pq] = 1'b1;
+    cleared[pq] = 1'b0;
   endfunction
 
   function void sample(longint cycle);
@@ -77,12 +79,15 @@ class vqm_cqp extends sqs_engine_base;
       vqm_post post = new();
       int pq = vqm.o_cqp_cq_pq;
       int slot = vqm.o_cqp_slot;
+      // the queue clear sets every posted tail to 0, and a completion passed after it
+      // belongs to no CQ
+      bit after_clear = cleared[pq] && slot == 0;
       taken++;
-      if (size[pq] > 0 && (slot + 1) % (size[pq] + 1) == head[pq]) begin
+      if (!after_clear && size[pq] > 0 && (slot + 1) % (size[pq] + 1) == head[pq]) begin
         sqs_tb_log::error($sformatf("CQ %0d: completion for slot %0d while the host head is %0d, the CQ is full",
                                     pq, slot, head[pq]));
       end
-      if (slot != posted[pq]) begin
+      if (!after_clear && slot != posted[pq]) begin
         sqs_tb_log::error($sformatf("CQ %0d: completion for slot %0d, the next free slot is %0d", pq, slot,
                                     posted[pq]));
       end
@@ -108,6 +113,11 @@ class vqm_cqp extends sqs_engine_base;
         burst.cookie = serial;
         writing[serial++] = post;
         port.push(burst);
+      end
+    end
+    if (vqm.i_q_clear) begin
+      foreach (cleared[pq]) begin
+        cleared[pq] = 1'b1;
       end
     end
     if (cqh_ready && vqm.o_cqh_valid) begin

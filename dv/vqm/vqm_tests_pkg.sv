@@ -33,6 +33,7 @@ package vqm_tests_pkg;
   `include "vqm_test_meet.svh"
   `include "vqm_test_review.svh"
   `include "vqm_test_cov.svh"
+  `include "vqm_test_clear.svh"
   `include "vqm_test_sched.svh"
   `include "vqm_test_random.svh"
   `include "vqm_test_targets.svh"
@@ -55,6 +56,7 @@ package vqm_tests_pkg;
     vqm_test_meet meet;
     vqm_test_review review;
     vqm_test_cov cov;
+    vqm_test_cpl_at_clear cpl_at_clear;
     vqm_test_random random_test;
     vqm_target_doorbell doorbell;
     vqm_target_shares shares;
@@ -128,6 +130,10 @@ package vqm_tests_pkg;
       "fn_min_pool": begin
         fn_min_pool = new(name);
         return fn_min_pool;
+      end
+      "cpl_at_clear": begin
+        cpl_at_clear = new(name);
+        return cpl_at_clear;
       end
       "random": begin
         random_test = new(name);
