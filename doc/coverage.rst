@@ -255,11 +255,9 @@ the limit of 60 minutes per build and failed.
 The scheduler's unit test once failed in Verilator only, because it set
 elements of one input vector in several writes of a cycle and Verilator kept
 the last. It now builds each vector and assigns it once per cycle.
-``vqm_random_b``, ``vqm_random_vf1``, ``vqm_fn_fatal_ctrl_reset``,
-``vqm_fn_min_write`` and the unit tests of ``sqs_vqm_host`` and
-``sqs_vqm_map`` are marked ``known_issue_verilator``, with their causes
-in the README's known issues, and their coverage is missing from the figures
-while they fail.
+The unit tests of ``sqs_vqm_host`` and ``sqs_vqm_map`` are marked
+``known_issue_verilator``, with their cause in the README's known issues, and
+their coverage is missing from the figures while they fail.
 
 Cover points
 ------------

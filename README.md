@@ -235,9 +235,9 @@ shipped size.
 
 | sizes (tags/queues/VFs) | size arguments | slack | area | cells | registers |
 | --- | --- | --- | --- | --- | --- |
-| 1024/64/15 | `NUM_TAGS=1024 NUM_IOQ=64 NUM_VF=15` | 1 ps | 13,804.6 um2 | 113,818 | 19,383 |
-| 64/1/1 | `NUM_TAGS=64 NUM_IOQ=1 NUM_VF=1` | 9 ps | 1,895.0 um2 | 13,897 | 3,582 |
-| 4096/128/63 | `NUM_TAGS=4096 NUM_IOQ=128 NUM_VF=63` | 6 ps | 36,546.2 um2 | 316,898 | 47,433 |
+| 1024/64/15 | `NUM_TAGS=1024 NUM_IOQ=64 NUM_VF=15` | 4 ps | 14,062.2 um2 | 115,890 | 19,751 |
+| 64/1/1 | `NUM_TAGS=64 NUM_IOQ=1 NUM_VF=1` | 2 ps | 1,907.1 um2 | 14,023 | 3,601 |
+| 4096/128/63 | `NUM_TAGS=4096 NUM_IOQ=128 NUM_VF=63` | 1 ps | 38,914.2 um2 | 337,688 | 49,714 |
 
 | sizes (tags/queues/engines) | make command | slack | area | cells | registers | macros |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -359,10 +359,10 @@ release.
   its decision) is taken as unreachable by reading the RTL, with no proof.
   The points not reached are listed in [doc/coverage.rst](doc/coverage.rst).
 - `sqs_vqm` meets 533 MHz at its three shipped sizes only by the layout
-  repair estimate of synthesis (1, 9 and 6 ps). Its netlist as written misses
-  by 161 ps at 1024/64/15, 97 ps at 64/1/1 and 313 ps at 4096/128/63, worst
-  at the engine command of `sqs_vqm_fn`, the pick register of the scheduler
-  and the owner table of `sqs_vqm_map`
+  repair estimate of synthesis (4, 2 and 1 ps). Its netlist as written misses
+  by 244 ps at 1024/64/15, 105 ps at 64/1/1 and 286 ps at 4096/128/63, worst
+  at the range scan of `sqs_vqm_fn`, the SQ tails of `sqs_vqm_host` and the
+  engine outputs of `sqs_vqm_fn`
   (`make synth SYNTH_TOP=sqs_vqm ...`, syn/README.rst).
 - After a queue clear the scheduler clamps at zero the counts that returns and
   releases of older grants would take below it. Its assertions on count wraps
@@ -400,19 +400,14 @@ release.
 - The equivalence proofs of mutant m50 start from registers at 0 with
   undefined bits tied to 0, which is weaker than the other proofs, because a
   proof from an unknown state had not ended after 10 minutes at 15 VFs.
-- In Verilator, `vqm_random_vf1` at seed 5 stops on a CQ head doorbell taken
-  by `sqs_vqm` two cycles after a VF's normal shutdown wait ends, which the
-  reference model drops. The specification does not give the cycle in which
-  that wait ends, so it is open whether the model or the design is wrong.
-  `vqm_random_b` and `vqm_random_vf1` failed so in Verilator at seed 1 on an
-  earlier revision, and are marked `known_issue_verilator` in the test list.
-- `vqm_fn_fatal_ctrl_reset` and `vqm_fn_min_write` are still marked
-  `known_issue_verilator`. In Verilator they had stopped on a grant for SQ 0
-  of a VF that the reference model no longer held live, and on the pool
-  assertion, which fired on grants sized on the minimum before an FN_MIN
-  write and now allows exactly that window. Both passed in Verilator in the
-  last coverage run, as did `vqm_random_b` and `vqm_random_vf1`, but the
-  first cause was never traced, so the marks stay.
+- At some seeds, `vqm_random_b` and `vqm_random_vf1` stop on a CQ head
+  doorbell that `sqs_vqm` takes a few cycles after a VF's normal shutdown
+  wait ends, which the reference model drops. The function-reset engine ends
+  that wait on per-VF flags that arrive two cycles late, so the teardown
+  starts up to five cycles after the wait ends, where the model allows three.
+  The specification gives no bound there, so it is open whether the model or
+  the design is wrong. Both pass at the seeds of the test list in both
+  simulators.
 - CI is aimed at half an hour on 8 cores. A whole `.ci/run` of this release
   (before the walk turn repair was taken back) took 3,812 seconds on 8 cores
   while layouts and synthesis ran beside it, `make coverage` being the
@@ -425,6 +420,19 @@ release.
   the project simulator. Both tests and their `_small` and `_large` forms are
   marked `known_issue_verilator` until their drivers are made race-free.
 - `sqs_vqm` has no formal proofs yet, and no layout.
+- `eru_delete_under_load` holds the walk steps to the bound that the main
+  lane's turn gives, but allows 32 cycles beyond it for the done entry,
+  because the specification gives the latencies from the fence to the first
+  walk step and from the last step to the done entry in no cycles.
+- `eru_recreate_stale` reads the last queue-control entry right after a
+  create, which holds only while the fetch engine model takes every
+  queue-control command at once, and the other tests that wait for open
+  bursts with the shared 5,000-cycle bound can time out at other seeds under
+  heavy load.
+- A CQ head doorbell of the PF checked next to a queue clear makes the
+  reference model report an `o_cqh` with no valid doorbell, on the RTL before
+  the clear rule of the posted tails too. `vqm_cpl_at_clear` stops head
+  doorbells before its burst to stay off the case, which is undecided.
 - The lines of `sqs_vqm_fn` are held to 85 % in the coverage check instead
   of 90 % (87.8 %, 65 of 74, in the last coverage run), because Verilator
   counts no case item of a function that ends in a return, and 9 of its line
