@@ -296,15 +296,14 @@ properties also run as assertions in the simulator.
 of the list ([doc/coverage.rst](doc/coverage.rst)) and requires 90% of the
 line and branch points of every unit and of the whole RTL, with 6 exclusions
 and one unit's lines held to 85%, each with its reason. A whole run in the
-`.ci/run` of this release, before the walk turn repair of `sqs_tag_arb` was
-taken back, measured 98.0% of the line points (793 of 809) and 99.0% of the
-branch points (1,137 of 1,148) as Verilator counts them, with every one of the
-322 cover bins that are not excluded hit. Squaresail-ERU reached 100% in every
-unit but `sqs_tdn` (97.9% of lines), and the lowest units of `sqs_vqm` were
-`sqs_vqm_fn` (87.8% of lines, 94.3% of branches) and `sqs_vqm_qtbl` (90.0% of
-lines). In that run `tag_random_small` failed on the repair that was then
-taken back (see the known issues), the three forms of `vqm_host` failed as
-marked, and every other test passed.
+`.ci/run` of this release measured 98.1% of the line points (811 of 827) and
+99.0% of the branch points (1,154 of 1,166) as Verilator counts them, with
+every one of the 322 cover bins that are not excluded hit. Squaresail-ERU
+reached 100% in every unit but `sqs_tdn` (97.9% of lines), and the lowest
+units of `sqs_vqm` were `sqs_vqm_fn` (88.3% of lines, 94.7% of branches) and
+`sqs_vqm_qtbl` (90.0% of lines). In that run `vqm_vf_states` failed in
+Verilator (see the known issues; it is marked since), the forms of `vqm_host`
+and `vqm_map` failed as marked, and every other test passed.
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv`, deliberate
 one-line faults, to a copy of the tree
@@ -316,9 +315,9 @@ waived with its reason. All 60 rows ran in that `.ci/run`: 58 passed
 and the 2 waived rows were skipped.
 
 `.ci/run` runs every target at once under one jobserver. A whole run of this
-release on a clean clone, before the walk turn repair was taken back, took
-3,812 seconds for coverage, test, mutants, lint and elab on 8 cores, with the
-proofs beside them, while layouts and synthesis ran on the same machine. The
+release on a clean clone took 3,311 seconds for coverage, test, mutants, lint
+and elab on 8 cores, with the proofs beside them. `make test` passed 254 tests
+with `vqm_sched_fn_ring_weighted` failing as listed, and the proofs passed. The
 times of each target alone, measured earlier at `JOBS=4` on the shared
 machine:
 
@@ -409,8 +408,7 @@ release.
   the design is wrong. Both pass at the seeds of the test list in both
   simulators.
 - CI is aimed at half an hour on 8 cores. A whole `.ci/run` of this release
-  (before the walk turn repair was taken back) took 3,812 seconds on 8 cores
-  while layouts and synthesis ran beside it, `make coverage` being the
+  took 3,311 seconds on 8 cores, `make coverage` being the
   longest target. Two attempts were made earlier (coverage builds shared per
   size, then one jobserver over every target).
 - In Verilator, `vqm_host` stops on its check that each VF keeps its own
@@ -420,6 +418,12 @@ release.
   the project simulator. Both tests and their `_small` and `_large` forms are
   marked `known_issue_verilator` until their drivers are made race-free.
 - `sqs_vqm` has no formal proofs yet, and no layout.
+- In Verilator, `vqm_vf_states` stops on a grant for an SQ of VF 1 offered
+  four cycles after the reference model put the VF in RESETTING, where the
+  model allows two. It passes in the project simulator. The cause is not
+  traced; it came with the changes of this release to the scheduler's
+  function turn or to the start of a VF's teardown (see the item on the
+  shutdown wait), and the test is marked `known_issue_verilator`.
 - `eru_delete_under_load` holds the walk steps to the bound that the main
   lane's turn gives, but allows 32 cycles beyond it for the done entry,
   because the specification gives the latencies from the fence to the first
