@@ -364,6 +364,14 @@ test                         stimulus
 ``vqm_sched_paced``          four full I/O SQs of one VF and a fetch engine that
                              takes a grant one cycle in 4 and in 12, the SQs
                              granted in turn
+``vqm_sched_ring_weighted``  three and then five VFs at unequal weights with a
+                             fetch engine ready at five rates, every grant's
+                             function as the deficit round robin gives it
+``vqm_sched_admin_first``    admin tail doorbells inside bursts on three I/O
+                             SQs of a VF and of the PF, with grants held half
+                             of the time, the admin SQ granted first and the
+                             I/O SQs in turn at the cycles the specification
+                             gives
 ``vqm_sq_cq_absent``         an SQ bound to a CQ never created, and to one
                              deleted, with a tail doorbell while the create
                              waits, no grant

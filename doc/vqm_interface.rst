@@ -373,6 +373,18 @@ and ``min[f] - count[f]``) follow at the ``n`` shown. The shared term
 (``pool - pool_use``) follows one cycle later, at ``n = 5`` for the first four
 events.
 
+The SQ of a grant is chosen in the cycle before the grant is sized, and its
+function in the cycle before that, each on the eligibility of the cycle before
+it. A change that makes an SQ eligible therefore takes part in the choice of
+the SQ from the grants first offered in cycle ``E + n + 2``, and one that
+makes a function eligible in the choice of the function from ``E + n + 3``.
+Two rules are applied again in the cycle in which a grant is sized. The
+grant is made only if its SQ is still eligible then, and the admin SQ of the
+chosen function takes the grant in place of an I/O SQ whenever it is eligible
+then, so it is served first from the grants first offered in cycle
+``E + n``. A choice that waits while ``o_fetch`` is held is made again in
+every cycle that it waits, for the same function.
+
 Functions are served by deficit round robin counted in commands. Each function
 has a deficit, and each grant subtracts its count from its function's deficit.
 The scheduler serves the eligible functions with a positive deficit in ring
@@ -384,8 +396,8 @@ need no idle cycle and the shares follow the weights. The ring order then goes
 on from the function after the one served last. Only a grant is a turn. The
 cycles in which a grant waits on ``o_fetch`` for ``i_fetch_ready`` move the
 ring on for no function, and a grant that the scheduler prepares but does not
-offer, because it would be empty or is no longer allowed, leaves the turn with
-its function. The order of the grants therefore does not depend on how often
+offer, because it would be empty, is no longer allowed or gives way to the
+admin SQ, leaves the turn with its function. The order of the grants therefore does not depend on how often
 the fetch engine is ready. A function that is not
 eligible while it still has entries waiting keeps its deficit, so a function
 that waited for slots is served by its weight once slots are free. A function

@@ -153,20 +153,40 @@ module sqs_vqm_sched
   logic [     FN_W-1:0]               pick_fn;
   logic [     PQ_W-1:0]               pick_pq;
   logic [     PQ_W-1:0]               pick_cq;
+  logic                               pick_is_admin;
+  logic [     PQ_W-1:0]               admin_pq;
+  logic [     PQ_W-1:0]               admin_cq;
+  logic                               admin_owned;
   logic [    LIM_W-1:0]               fwd_pq;
   logic [    LIM_W-1:0]               fwd_cq;
   logic [    LIM_W-1:0]               fwd_fn;
   logic [    LIM_W-1:0]               fwd_pool;
+  logic [    LIM_W-1:0]               fwd_admin_pq;
+  logic [    LIM_W-1:0]               fwd_admin_cq;
   logic [    LIM_W-1:0]               size_entries;
   logic [    LIM_W-1:0]               size_credits;
   logic [    LIM_W-1:0]               size_gap;
   logic [    LIM_W-1:0]               size_resv;
   logic [   POOL_W-1:0]               size_pool;
   logic [   ROOM_W-1:0]               size_room;
-  logic [   GCNT_W-1:0]               grant_count;
+  logic [   GCNT_W-1:0]               room_count;
+  logic [   GCNT_W-1:0]               pick_count;
   logic [    PTR_W-1:0]               grant_first;
+  logic [    LIM_W-1:0]               admin_entries;
+  logic [    LIM_W-1:0]               admin_credits;
+  logic [   GCNT_W-1:0]               admin_count;
+  logic [    PTR_W-1:0]               admin_first;
   logic                               grant_legal;
+  logic                               admin_legal;
+  logic                               admin_first_up;
+  logic                               admin_open;
+  logic                               pick_open;
+  logic                               room_open;
   logic                               grant_fire;
+  logic [     PQ_W-1:0]               offer_pq;
+  logic [     PQ_W-1:0]               offer_cq;
+  logic [   GCNT_W-1:0]               offer_count;
+  logic [    PTR_W-1:0]               offer_first;
   logic                               fetch_free;
   logic                               pick_hold;
   logic                               fetch_valid_r;
@@ -437,25 +457,31 @@ module sqs_vqm_sched
   end
 
   sqs_vqm_sched_pick u_pick (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_fn_elig     (fn_elig_r),
-      .i_fn_wait     (fn_wait_r),
-      .i_pq_elig     (pq_elig_r),
-      .i_fn_weight   (i_fn_weight),
-      .i_fn_base     (i_fn_base),
-      .i_pq_owner    (i_pq_owner),
-      .i_pq_owned    (i_pq_owned),
-      .i_sq_cq       (i_sq_cq),
-      .i_charge_valid(ga_valid_r),
-      .i_charge_fn   (ga_fn_r),
-      .i_charge_count(ga_count_r),
-      .i_pick_hold   (pick_hold),
-      .i_pick_taken  (grant_fire),
-      .o_pick_valid  (pick_valid),
-      .o_pick_fn     (pick_fn),
-      .o_pick_pq     (pick_pq),
-      .o_pick_cq     (pick_cq)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_fn_elig         (fn_elig_r),
+      .i_fn_wait         (fn_wait_r),
+      .i_pq_elig         (pq_elig_r),
+      .i_fn_weight       (i_fn_weight),
+      .i_fn_base         (i_fn_base),
+      .i_pq_owner        (i_pq_owner),
+      .i_pq_owned        (i_pq_owned),
+      .i_sq_cq           (i_sq_cq),
+      .i_charge_valid    (ga_valid_r),
+      .i_charge_fn       (ga_fn_r),
+      .i_charge_count    (ga_count_r),
+      .i_pick_hold       (pick_hold),
+      .i_pick_taken      (grant_fire && !admin_first_up),
+      .i_grant_fire      (grant_fire),
+      .i_grant_count     (offer_count),
+      .o_pick_valid      (pick_valid),
+      .o_pick_fn         (pick_fn),
+      .o_pick_pq         (pick_pq),
+      .o_pick_cq         (pick_cq),
+      .o_pick_is_admin   (pick_is_admin),
+      .o_pick_admin_pq   (admin_pq),
+      .o_pick_admin_cq   (admin_cq),
+      .o_pick_admin_owned(admin_owned)
   );
 
   // size on the limits less the grants that they do not show yet
@@ -482,6 +508,20 @@ module sqs_vqm_sched
       fwd_fn += LIM_W'(gb_count_r);
     end
     fwd_pool = LIM_W'(ga_take) + LIM_W'(gb_take_r) + LIM_W'(gc_take_r);
+    fwd_admin_pq = '0;
+    fwd_admin_cq = '0;
+    if (ga_valid_r && ga_pq_r == admin_pq) begin
+      fwd_admin_pq += LIM_W'(ga_count_r);
+    end
+    if (gb_valid_r && gb_pq_r == admin_pq) begin
+      fwd_admin_pq += LIM_W'(gb_count_r);
+    end
+    if (ga_valid_r && ga_cq_r == admin_cq) begin
+      fwd_admin_cq += LIM_W'(ga_count_r);
+    end
+    if (gb_valid_r && gb_cq_r == admin_cq) begin
+      fwd_admin_cq += LIM_W'(gb_count_r);
+    end
   end
 
   // Grants in between that reach the end of the SQ leave the head at 0, and
@@ -492,9 +532,15 @@ module sqs_vqm_sched
     end else begin
       size_entries = sat_sub(sq_waiting_r[pick_pq], fwd_pq);
     end
+    if (fwd_admin_pq < sq_entries_r[admin_pq]) begin
+      admin_entries = sq_entries_r[admin_pq] - fwd_admin_pq;
+    end else begin
+      admin_entries = sat_sub(sq_waiting_r[admin_pq], fwd_admin_pq);
+    end
   end
 
   assign size_credits = sat_sub(cq_credits_r[pick_cq], fwd_cq);
+  assign admin_credits = sat_sub(cq_credits_r[admin_cq], fwd_admin_cq);
   assign size_gap = sat_sub(fn_gap_r[pick_fn], fwd_fn);
   assign size_resv = sat_sub(fn_resv_r[pick_fn], fwd_fn);
   assign size_pool = (pool_r > POOL_W'(fwd_pool)) ? pool_r - POOL_W'(fwd_pool) : '0;
@@ -504,33 +550,67 @@ module sqs_vqm_sched
     if (size_room > ROOM_W'(size_gap)) begin
       size_room = ROOM_W'(size_gap);
     end
-    grant_count = COUNT_MAX;
-    if (size_entries < LIM_W'(grant_count)) begin
-      grant_count = GCNT_W'(size_entries);
+    room_count = COUNT_MAX;
+    if (size_room < ROOM_W'(room_count)) begin
+      room_count = GCNT_W'(size_room);
     end
-    if (size_credits < LIM_W'(grant_count)) begin
-      grant_count = GCNT_W'(size_credits);
+    pick_count = room_count;
+    if (size_entries < LIM_W'(pick_count)) begin
+      pick_count = GCNT_W'(size_entries);
     end
-    if (size_room < ROOM_W'(grant_count)) begin
-      grant_count = GCNT_W'(size_room);
+    if (size_credits < LIM_W'(pick_count)) begin
+      pick_count = GCNT_W'(size_credits);
+    end
+    admin_count = room_count;
+    if (admin_entries < LIM_W'(admin_count)) begin
+      admin_count = GCNT_W'(admin_entries);
+    end
+    if (admin_credits < LIM_W'(admin_count)) begin
+      admin_count = GCNT_W'(admin_credits);
     end
   end
 
   assign grant_first = (ga_valid_r && ga_pq_r == pick_pq) ? ga_next : fetch_head_r[pick_pq];
+  assign admin_first = (ga_valid_r && ga_pq_r == admin_pq) ? ga_next : fetch_head_r[admin_pq];
+
   // The limits of a queue just created or cleared still show its old pointers
   // and counts for three cycles, so it is not granted in that time.
-  assign settling = i_q_clear || clear_r || clear_late_r
-      || (i_sq_create_valid && i_sq_create_pq == pick_pq)
-      || (sq_create_r && sq_create_pq_r == pick_pq)
-      || (sq_create_late_r && sq_create_late_pq_r == pick_pq)
-      || (i_cq_create_valid && i_cq_create_pq == pick_cq)
-      || (cq_create_r && cq_create_pq_r == pick_cq)
-      || (cq_create_late_r && cq_create_late_pq_r == pick_cq);
+  function automatic logic queue_settling(input logic [PQ_W-1:0] sq, input logic [PQ_W-1:0] cq);
+    return (i_sq_create_valid && i_sq_create_pq == sq)
+        || (sq_create_r && sq_create_pq_r == sq)
+        || (sq_create_late_r && sq_create_late_pq_r == sq)
+        || (i_cq_create_valid && i_cq_create_pq == cq)
+        || (cq_create_r && cq_create_pq_r == cq)
+        || (cq_create_late_r && cq_create_late_pq_r == cq);
+  endfunction
+
+  assign settling = i_q_clear || clear_r || clear_late_r || queue_settling(pick_pq, pick_cq);
   assign grant_legal = i_sq_live[pick_pq] && !i_sq_dying[pick_pq] && i_fn_grant_ok[pick_fn]
       && !i_gfence && !settling;
+
+  // A pick is sized again in every cycle that it waits, and the admin SQ of
+  // its function goes in its place whenever it can take a grant then. The
+  // pick is then dropped, so its I/O SQ keeps its turn.
+  assign admin_legal = i_fn_grant_ok[pick_fn] && !i_gfence && !i_q_clear && !clear_r
+      && !clear_late_r && admin_owned && !pick_is_admin && i_sq_live[admin_pq]
+      && !i_sq_dying[admin_pq] && !queue_settling(
+      admin_pq, admin_cq
+  );
+  // a grant has entries when the waiting entries exceed the grants in between
+  assign admin_open = sq_waiting_r[admin_pq] > fwd_admin_pq
+      && cq_credits_r[admin_cq] > fwd_admin_cq;
+  assign pick_open = sq_waiting_r[pick_pq] > fwd_pq && cq_credits_r[pick_cq] > fwd_cq;
+  assign room_open = size_room != '0;
+  assign admin_first_up = admin_legal && admin_open;
   assign fetch_free = !fetch_valid_r || i_fetch_ready;
-  assign grant_fire = pick_valid && grant_legal && grant_count != '0 && fetch_free;
+  assign grant_fire = pick_valid && fetch_free && room_open
+      && (admin_first_up || (grant_legal && pick_open));
   assign pick_hold = grant_legal && !fetch_free;
+
+  assign offer_pq = admin_first_up ? admin_pq : pick_pq;
+  assign offer_cq = admin_first_up ? admin_cq : pick_cq;
+  assign offer_count = admin_first_up ? admin_count : pick_count;
+  assign offer_first = admin_first_up ? admin_first : grant_first;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -543,7 +623,7 @@ module sqs_vqm_sched
     end else begin
       ga_valid_r <= grant_fire;
       gb_valid_r <= ga_valid_r;
-      ga_count_r <= grant_fire ? grant_count : '0;
+      ga_count_r <= grant_fire ? offer_count : '0;
       gb_count_r <= ga_count_r;
       gb_take_r  <= ga_take;
       gc_take_r  <= gb_take_r;
@@ -552,10 +632,10 @@ module sqs_vqm_sched
 
   always_ff @(posedge i_clk) begin
     ga_fn_r    <= pick_fn;
-    ga_pq_r    <= pick_pq;
-    ga_cq_r    <= pick_cq;
-    ga_first_r <= grant_first;
-    ga_size_r  <= i_sq_size[pick_pq];
+    ga_pq_r    <= offer_pq;
+    ga_cq_r    <= offer_cq;
+    ga_first_r <= offer_first;
+    ga_size_r  <= admin_first_up ? i_sq_size[admin_pq] : i_sq_size[pick_pq];
     ga_resv_r  <= (size_resv > LIM_W'(COUNT_MAX)) ? COUNT_MAX : GCNT_W'(size_resv);
     gb_fn_r    <= ga_fn_r;
     gb_pq_r    <= ga_pq_r;
@@ -571,12 +651,13 @@ module sqs_vqm_sched
     end
   end
 
+  // the payload loads whenever the output is free, as the valid qualifies it
   always_ff @(posedge i_clk) begin
-    if (grant_fire) begin
+    if (fetch_free) begin
       fetch_fn_r    <= pick_fn;
-      fetch_pq_r    <= pick_pq;
-      fetch_first_r <= grant_first;
-      fetch_count_r <= grant_count;
+      fetch_pq_r    <= offer_pq;
+      fetch_first_r <= offer_first;
+      fetch_count_r <= offer_count;
     end
   end
 
@@ -603,10 +684,10 @@ module sqs_vqm_sched
   assign fetch_stall = o_fetch_valid && !i_fetch_ready;
 
   always_comb begin
-    if (i_sq_tail[pick_pq] >= grant_first) begin
-      tail_entries = SPAN_W'(i_sq_tail[pick_pq]) - SPAN_W'(grant_first);
+    if (i_sq_tail[offer_pq] >= offer_first) begin
+      tail_entries = SPAN_W'(i_sq_tail[offer_pq]) - SPAN_W'(offer_first);
     end else begin
-      tail_entries = SPAN_W'(i_sq_size[pick_pq]) + 1'b1 - SPAN_W'(grant_first);
+      tail_entries = SPAN_W'(i_sq_size[offer_pq]) + 1'b1 - SPAN_W'(offer_first);
     end
     inflight_wrap = 1'b0;
     inflight_over_cap = 1'b0;
@@ -642,13 +723,15 @@ module sqs_vqm_sched
   // grants
   a_grant_to_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant_fire |-> SPAN_W'(grant_count) <= tail_entries);
+      grant_fire |-> SPAN_W'(offer_count) <= tail_entries);
+  a_grant_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_fire |-> offer_count != '0);
   a_grant_in_sq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ga_valid_r |-> ga_end <= SPAN_W'(ga_size_r) + 1'b1);
   a_grant_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant_fire |-> i_pq_owned[pick_pq] && i_pq_owner[pick_pq] == pick_fn);
+      grant_fire |-> i_pq_owned[offer_pq] && i_pq_owner[offer_pq] == pick_fn);
   a_grant_credits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ga_valid_r && !clear_r |-> cq_used_nxt[ga_cq_r] <= CREDIT_W'(i_cq_size[ga_cq_r]));
@@ -694,7 +777,9 @@ module sqs_vqm_sched
   // grants from the pool then stop until the excess has drained
   a_pool_no_overdraw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      held_now > TAGS && !min_moved |-> held_now <= $past(held_now));
+      held_now > TAGS && !min_moved |-> held_now <= $past(
+      held_now
+  ));
   a_cq_used_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !cq_used_wrap || stale_window_r);
 `endif

@@ -21,91 +21,124 @@ module sqs_vqm_sched_pick
     input logic [  FN_W-1:0] i_charge_fn,
     input logic [GCNT_W-1:0] i_charge_count,
 
-    // pick kept waiting or taken by the sizing stage
+    // pick kept waiting or taken by the sizing stage, and any grant made
     input logic i_pick_hold,
     input logic i_pick_taken,
+    input logic i_grant_fire,
+    input logic [GCNT_W-1:0] i_grant_count,
 
     // pick for the sizing stage
     output logic            o_pick_valid,
     output logic [FN_W-1:0] o_pick_fn,
     output logic [PQ_W-1:0] o_pick_pq,
-    output logic [PQ_W-1:0] o_pick_cq
+    output logic [PQ_W-1:0] o_pick_cq,
+    output logic            o_pick_is_admin,
+    output logic [PQ_W-1:0] o_pick_admin_pq,
+    output logic [PQ_W-1:0] o_pick_admin_cq,
+    output logic            o_pick_admin_owned
 );
 
   // Up to three picks of a function are in the pipeline before the first is
-  // charged. Each is counted as a whole grant when deciding to stay, so a
-  // deficit ends at -7 or above after a stay. A function picked right after a
-  // refill may still overshoot to -39, which refills of up to 64 rounds cover.
+  // charged. Each is counted as a whole grant when deciding to stay and when
+  // sizing a round, so a deficit ends at -7 or above. A round of 64 times the
+  // weight still lifts a deficit of -39 above three picks ahead.
   localparam int DEF_W = WEIGHT_W + 8;
   localparam int NUM_SHIFT = 7;
   localparam int SHIFT_W = 3;
-  localparam int NEED_W = 7;
   localparam int NUM_PEND = 4;
   localparam int FILL_W = WEIGHT_W + NUM_SHIFT - 1;
-  localparam logic [NEED_W-1:0] NEED_MAX = NEED_W'(63);
+  localparam int DEFICIT_FLOOR = -39;
 
   // function pick
-  logic signed [    DEF_W-1:0]                deficit_r        [NUM_FN];
-  logic signed [    DEF_W-1:0]                deficit_nxt      [NUM_FN];
-  logic        [   NUM_FN-1:0]                cur_onehot_r;
-  logic        [     FN_W-1:0]                cur_r;
-  logic        [   NUM_FN-1:0]                ready;
-  logic        [   NUM_FN-1:0][          1:0] pending;
-  logic        [   NUM_FN-1:0][ NUM_PEND-1:0] above_r;
-  logic        [   NUM_FN-1:0][ NUM_PEND-1:0] above_nxt;
-  logic        [  SHIFT_W-1:0]                shift_r;
-  logic                                       stay;
-  logic                                       refill;
-  logic        [   NUM_FN-1:0]                arb_req;
-  logic                                       arb_move;
-  logic        [   NUM_FN-1:0]                arb_grant;
-  logic        [     FN_W-1:0]                arb_idx;
-  logic                                       arb_any;
-  logic        [   NUM_FN-1:0][   NEED_W-1:0] need;
-  logic        [   NUM_FN-1:0][NUM_SHIFT-1:0] fits;
-  logic        [NUM_SHIFT-1:0]                all_fit;
-  logic        [  SHIFT_W-1:0]                shift;
-  logic        [   NUM_FN-1:0][   FILL_W-1:0] fill;
-  logic                                       fn_valid_r;
-  logic        [     FN_W-1:0]                fn_r;
-  logic        [   NUM_FN-1:0]                fn_onehot_r;
-  logic        [   NUM_FN-1:0]                pick_onehot_r;
-  logic        [   NUM_FN-1:0]                charge_onehot_r;
+  logic signed [    DEF_W-1:0]                              deficit_r        [NUM_FN];
+  logic signed [    DEF_W-1:0]                              deficit_nxt      [NUM_FN];
+  logic        [   NUM_FN-1:0]                              cur_onehot_r;
+  logic        [     FN_W-1:0]                              cur_r;
+  logic        [   NUM_FN-1:0]                              ready;
+  logic        [   NUM_FN-1:0][          1:0]               pending;
+  logic        [   NUM_FN-1:0][ NUM_PEND-1:0]               above_r;
+  logic        [   NUM_FN-1:0][ NUM_PEND-1:0]               above_nxt;
+  logic                                                     stay;
+  logic                                                     refill;
+  logic        [   NUM_FN-1:0]                              arb_req;
+  logic                                                     arb_move;
+  logic        [   NUM_FN-1:0]                              arb_grant;
+  logic        [     FN_W-1:0]                              arb_idx;
+  logic                                                     arb_any;
+  logic signed [    DEF_W-1:0]                              base             [NUM_FN];
+  logic signed [    DEF_W-1:0]                              charge           [NUM_FN];
+  logic signed [    DEF_W-1:0]                              kept             [NUM_FN];
+  logic signed [    DEF_W-1:0]                              round_sum        [NUM_FN] [NUM_SHIFT];
+  logic        [   NUM_FN-1:0][NUM_SHIFT-1:0][NUM_PEND-1:0] fits_nxt;
+  logic        [   NUM_FN-1:0][NUM_SHIFT-1:0][NUM_PEND-1:0] fits_r;
+  logic        [   NUM_FN-1:0][ NUM_PEND-1:0]               kept_above;
+  logic                                                     refill_r;
+  logic        [   NUM_FN-1:0][NUM_SHIFT-1:0]               fits;
+  logic        [NUM_SHIFT-1:0]                              all_fit;
+  logic        [  SHIFT_W-1:0]                              shift;
+  logic        [   NUM_FN-1:0]                              fill;
+  logic                                                     fn_valid_r;
+  logic        [     FN_W-1:0]                              fn_r;
+  logic        [   NUM_FN-1:0]                              fn_onehot_r;
+  logic        [   NUM_FN-1:0]                              pick_onehot_r;
+  logic        [   NUM_FN-1:0]                              charge_onehot_r;
+  logic                                                     charge_live_r;
+  logic        [   GCNT_W-1:0]                              charge_count_r;
 
   // function picks of the cycle before, made again after a hold
-  logic                                       replay_r;
-  logic                                       resume_r;
-  logic                                       turn_frozen;
-  logic                                       fn_valid_back_r;
-  logic        [     FN_W-1:0]                fn_back_r;
-  logic        [   NUM_FN-1:0]                fn_onehot_back_r;
+  logic                                                     replay_r;
+  logic                                                     resume_r;
+  logic                                                     turn_frozen;
+  logic                                                     fn_valid_back_r;
+  logic        [     FN_W-1:0]                              fn_back_r;
+  logic        [   NUM_FN-1:0]                              fn_onehot_back_r;
 
-  // queue pick
-  logic        [   NUM_PQ-1:0]                own;
-  logic        [     PQ_W-1:0]                admin_pq;
-  logic        [   NUM_PQ-1:0]                admin_onehot;
-  logic                                       admin_ok;
-  logic        [   NUM_PQ-1:0]                io_req;
-  logic        [   NUM_PQ-1:0]                io_masked;
-  logic        [   NUM_PQ-1:0]                io_grant;
-  logic        [   NUM_PQ-1:0]                io_req_below;
-  logic        [   NUM_PQ-1:0]                io_masked_below;
-  logic        [   NUM_PQ-1:0]                io_after;
-  logic        [   NUM_PQ-1:0]                pq_grant;
-  logic        [     PQ_W-1:0]                pq_idx;
-  logic        [     PQ_W-1:0]                cq_idx;
-  logic        [   NUM_PQ-1:0]                rr_mask_r;
-  logic        [   NUM_PQ-1:0]                rr_mask_nxt;
-  logic        [   NUM_PQ-1:0]                rr_before_r;
-  logic        [   NUM_PQ-1:0]                rr_restore_r;
-  logic                                       pq_valid;
-  logic                                       pick_valid;
-  logic                                       pick_hold;
-  logic                                       pick_dropped_r;
-  logic                                       pick_valid_r;
-  logic        [     FN_W-1:0]                pick_fn_r;
-  logic        [     PQ_W-1:0]                pick_pq_r;
-  logic        [     PQ_W-1:0]                pick_cq_r;
+  // queue pick, and the same pick made again for a held function
+  typedef struct packed {
+    logic              admin;
+    logic              any;
+    logic [NUM_PQ-1:0] grant;
+    logic [NUM_PQ-1:0] after;
+  } queue_pick_t;
+
+  logic        [NUM_PQ-1:0] own;
+  logic        [  PQ_W-1:0] admin_pq;
+  logic        [NUM_PQ-1:0] admin_onehot;
+  queue_pick_t              pq_pick;
+  logic        [  PQ_W-1:0] pq_idx;
+  logic        [  PQ_W-1:0] cq_idx;
+  logic        [NUM_PQ-1:0] held_own_r;
+  logic        [NUM_PQ-1:0] held_admin_onehot_r;
+  queue_pick_t              held_pick;
+  logic        [  PQ_W-1:0] held_pq_idx;
+  logic        [  PQ_W-1:0] held_cq_idx;
+  logic        [NUM_PQ-1:0] rr_mask_r;
+  logic        [NUM_PQ-1:0] rr_mask_nxt;
+  logic        [NUM_PQ-1:0] rr_before_r;
+  logic        [NUM_PQ-1:0] rr_restore_r;
+  logic                     pq_valid;
+  logic                     pick_valid;
+  logic                     pick_hold;
+  logic                     pick_dropped_r;
+  logic                     pick_valid_r;
+  logic        [  FN_W-1:0] pick_fn_r;
+  logic        [  PQ_W-1:0] pick_pq_r;
+  logic        [  PQ_W-1:0] pick_cq_r;
+  logic                     pick_is_admin_r;
+  logic        [  PQ_W-1:0] pick_admin_pq_r;
+  logic        [  PQ_W-1:0] pick_admin_cq_r;
+  logic                     pick_admin_owned_r;
+
+  // a + b - c with one carry chain, the subtrahend taken as its complement
+  function automatic logic signed [DEF_W-1:0] add_sub(input logic signed [DEF_W-1:0] a,
+                                                      input logic signed [DEF_W-1:0] b,
+                                                      input logic signed [DEF_W-1:0] c);
+    logic [DEF_W-1:0] sum;
+    logic [DEF_W-2:0] carry;
+    sum   = a ^ b ^ ~c;
+    carry = (DEF_W - 1)'((a & b) | (a & ~c) | (b & ~c));
+    return signed'(sum + {carry, 1'b1});
+  endfunction
 
   // bit n set when any bit below n is set, in log depth
   function automatic logic [NUM_PQ-1:0] below(input logic [NUM_PQ-1:0] bits);
@@ -117,6 +150,33 @@ module sqs_vqm_sched_pick
     return seen;
   endfunction
 
+  // admin queue first, then round robin over the i/o queues after the mask
+  function automatic queue_pick_t queue_pick(
+      input logic [NUM_PQ-1:0] elig, input logic [NUM_PQ-1:0] owned, input logic [NUM_PQ-1:0] admin,
+      input logic [NUM_PQ-1:0] mask);
+    queue_pick_t              pick;
+    logic        [NUM_PQ-1:0] io_req;
+    logic        [NUM_PQ-1:0] io_masked;
+    logic        [NUM_PQ-1:0] req_below;
+    logic        [NUM_PQ-1:0] masked_below;
+    io_req       = elig & owned & ~admin;
+    io_masked    = io_req & mask;
+    req_below    = below(io_req);
+    masked_below = below(io_masked);
+    pick.admin   = |(elig & owned & admin);
+    pick.any     = pick.admin || (|io_req);
+    // the queues after the lowest request are those after the grant
+    pick.after   = (|io_masked) ? masked_below : req_below;
+    if (pick.admin) begin
+      pick.grant = admin;
+    end else if (|io_masked) begin
+      pick.grant = io_masked & ~masked_below;
+    end else begin
+      pick.grant = io_req & ~req_below;
+    end
+    return pick;
+  endfunction
+
   // Functions in the pipeline are kept as one-hot copies, so the pending count
   // needs no index compare. A charge is always the grant of the pick before,
   // so its function is the pick register delayed by one cycle.
@@ -125,7 +185,7 @@ module sqs_vqm_sched_pick
   always_comb begin
     for (int f = 0; f < NUM_FN; f++) begin
       pending[f] = 2'(fn_onehot_r[f]) + 2'(pick_valid_r && pick_onehot_r[f])
-          + 2'(i_charge_valid && charge_onehot_r[f]);
+          + 2'(charge_live_r && charge_onehot_r[f]);
       ready[f] = i_fn_elig[f] && above_r[f][pending[f]];
     end
   end
@@ -154,22 +214,28 @@ module sqs_vqm_sched_pick
       .o_any      (arb_any)
   );
 
-  // Rounds are added in batches: when no eligible function has a positive
-  // deficit, each eligible one gets its weight times a power of two, the
-  // smallest that made every eligible deficit positive in the cycle before.
-  // Shares stay those of the weights, and a function that overshot by a whole
-  // grant costs no idle cycles.
+  // A new round is sized on the deficits left once the picks still in the
+  // pipeline are charged, each as a whole grant as for a stay. The power of
+  // two is the smallest that makes every eligible deficit positive then. The
+  // test of each power of two on each pending count is made a cycle ahead on
+  // the deficit the function will have, which holds unless a round was added
+  // in that cycle, so a round never follows a round at once.
   always_comb begin
     for (int f = 0; f < NUM_FN; f++) begin
-      if (deficit_r[f] > 0) begin
-        need[f] = '0;
-      end else if (deficit_r[f] < -DEF_W'(signed'(32'(NEED_MAX)))) begin
-        need[f] = NEED_MAX;
-      end else begin
-        need[f] = NEED_W'(-deficit_r[f]);
+      base[f] = i_fn_wait[f] ? deficit_r[f] : '0;
+      charge[f] = (i_fn_wait[f] && charge_live_r && charge_onehot_r[f]) ?
+          DEF_W'(signed'({1'b0, charge_count_r})) : '0;
+      kept[f] = base[f] - charge[f];
+      for (int level = 0; level < NUM_PEND; level++) begin
+        kept_above[f][level] = kept[f] > DEF_W'(level * GRANT_MAX);
       end
       for (int step = 0; step < NUM_SHIFT; step++) begin
-        fits[f][step] = (FILL_W'(i_fn_weight[f]) << step) > FILL_W'(need[f]);
+        round_sum[f][step] =
+            add_sub(base[f], DEF_W'(signed'({1'b0, FILL_W'(i_fn_weight[f]) << step})), charge[f]);
+        for (int level = 0; level < NUM_PEND; level++) begin
+          fits_nxt[f][step][level] = round_sum[f][step] > DEF_W'(level * GRANT_MAX);
+        end
+        fits[f][step] = fits_r[f][step][pending[f]];
       end
     end
     for (int step = 0; step < NUM_SHIFT; step++) begin
@@ -185,24 +251,15 @@ module sqs_vqm_sched_pick
       end
     end
     for (int f = 0; f < NUM_FN; f++) begin
-      fill[f] = (refill && !turn_frozen && !pick_dropped_r && i_fn_elig[f]) ?
-          FILL_W'(i_fn_weight[f]) << shift_r : '0;
+      fill[f] = refill && !refill_r && !turn_frozen && !pick_dropped_r && i_fn_elig[f];
     end
   end
 
-  // deficits
+  // deficits, each round's sum and tests made beside the choice of its size
   always_comb begin
     for (int f = 0; f < NUM_FN; f++) begin
-      deficit_nxt[f] = deficit_r[f] + DEF_W'(signed'({1'b0, fill[f]}));
-      if (i_charge_valid && charge_onehot_r[f]) begin
-        deficit_nxt[f] -= DEF_W'(signed'({1'b0, i_charge_count}));
-      end
-      if (!i_fn_wait[f]) begin
-        deficit_nxt[f] = '0;
-      end
-      for (int level = 0; level < NUM_PEND; level++) begin
-        above_nxt[f][level] = deficit_nxt[f] > DEF_W'(level * GRANT_MAX);
-      end
+      deficit_nxt[f] = fill[f] ? round_sum[f][shift] : kept[f];
+      above_nxt[f]   = fill[f] ? fits_nxt[f][shift] : kept_above[f];
     end
   end
 
@@ -210,7 +267,8 @@ module sqs_vqm_sched_pick
     if (!i_rst_n) begin
       deficit_r    <= '{default: '0};
       above_r      <= '0;
-      shift_r      <= '0;
+      fits_r       <= '0;
+      refill_r     <= 1'b0;
       cur_onehot_r <= NUM_FN'(1);
       cur_r        <= '0;
       fn_valid_r   <= 1'b0;
@@ -219,7 +277,8 @@ module sqs_vqm_sched_pick
     end else begin
       deficit_r <= deficit_nxt;
       above_r   <= above_nxt;
-      shift_r   <= shift;
+      fits_r    <= fits_nxt;
+      refill_r  <= |fill;
       if (pick_dropped_r) begin
         fn_valid_r  <= 1'b0;
         fn_r        <= arb_idx;
@@ -262,24 +321,23 @@ module sqs_vqm_sched_pick
     end
   end
 
-  // admin queue first, then round robin over the i/o queues
-  assign admin_ok = |(i_pq_elig & own & admin_onehot);
-  assign io_req = i_pq_elig & own & ~admin_onehot;
-  assign io_masked = io_req & rr_mask_r;
-  assign io_req_below = below(io_req);
-  assign io_masked_below = below(io_masked);
-  assign io_grant = (|io_masked) ? io_masked & ~io_masked_below : io_req & ~io_req_below;
-  // the queues after the lowest request are those after the grant
-  assign io_after = (|io_masked) ? io_masked_below : io_req_below;
-  assign pq_grant = admin_ok ? admin_onehot : io_grant;
-  assign pq_valid = fn_valid_r && (admin_ok || (|io_req));
+  // A held pick is made again in every cycle that it waits, for its function
+  // and from the mask before it, so it follows the eligibility as a new pick
+  // of that function would.
+  assign pq_pick   = queue_pick(i_pq_elig, own, admin_onehot, rr_mask_r);
+  assign held_pick = queue_pick(i_pq_elig, held_own_r, held_admin_onehot_r, rr_before_r);
+  assign pq_valid  = fn_valid_r && pq_pick.any;
 
   always_comb begin
     pq_idx = '0;
     cq_idx = '0;
+    held_pq_idx = '0;
+    held_cq_idx = '0;
     for (int pq = 0; pq < NUM_PQ; pq++) begin
-      pq_idx |= pq_grant[pq] ? PQ_W'(pq) : '0;
-      cq_idx |= pq_grant[pq] ? i_sq_cq[pq] : '0;
+      pq_idx |= pq_pick.grant[pq] ? PQ_W'(pq) : '0;
+      cq_idx |= pq_pick.grant[pq] ? i_sq_cq[pq] : '0;
+      held_pq_idx |= held_pick.grant[pq] ? PQ_W'(pq) : '0;
+      held_cq_idx |= held_pick.grant[pq] ? i_sq_cq[pq] : '0;
     end
   end
 
@@ -297,39 +355,69 @@ module sqs_vqm_sched_pick
     rr_mask_nxt = rr_mask_r;
     if (pick_dropped_r) begin
       rr_mask_nxt = rr_restore_r;
-    end else if (!pick_hold && !replay_r && fn_valid_r && !admin_ok && (|io_req)) begin
-      rr_mask_nxt = (rr_mask_r & ~own) | (io_after & own);
+    end else if (pick_hold && held_pick.any) begin
+      rr_mask_nxt = held_pick.admin ? rr_before_r
+          : (rr_before_r & ~held_own_r) | (held_pick.after & held_own_r);
+    end else if (!pick_hold && !replay_r && fn_valid_r && pq_pick.any && !pq_pick.admin) begin
+      rr_mask_nxt = (rr_mask_r & ~own) | (pq_pick.after & own);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rr_mask_r       <= '1;
-      rr_before_r     <= '1;
-      rr_restore_r    <= '1;
-      pick_dropped_r  <= 1'b0;
-      replay_r        <= 1'b0;
-      resume_r        <= 1'b0;
-      pick_valid_r    <= 1'b0;
-      pick_fn_r       <= '0;
-      pick_onehot_r   <= '0;
-      charge_onehot_r <= '0;
-      pick_pq_r       <= '0;
-      pick_cq_r       <= '0;
+      rr_mask_r           <= '1;
+      rr_before_r         <= '1;
+      rr_restore_r        <= '1;
+      pick_dropped_r      <= 1'b0;
+      replay_r            <= 1'b0;
+      resume_r            <= 1'b0;
+      pick_valid_r        <= 1'b0;
+      pick_fn_r           <= '0;
+      pick_onehot_r       <= '0;
+      charge_onehot_r     <= '0;
+      pick_pq_r           <= '0;
+      pick_cq_r           <= '0;
+      charge_live_r       <= 1'b0;
+      charge_count_r      <= '0;
+      pick_is_admin_r     <= 1'b0;
+      pick_admin_pq_r     <= '0;
+      pick_admin_cq_r     <= '0;
+      pick_admin_owned_r  <= 1'b0;
+      held_own_r          <= '0;
+      held_admin_onehot_r <= '0;
     end else begin
       rr_mask_r       <= rr_mask_nxt;
       pick_dropped_r  <= pick_valid && !i_pick_hold && !i_pick_taken;
       replay_r        <= pick_hold && !replay_r;
       resume_r        <= replay_r;
       charge_onehot_r <= pick_onehot_r;
+      // a copy of the grant valid of the sizing stage, kept apart for its load
+      charge_live_r   <= i_grant_fire && (|pick_onehot_r);
+      charge_count_r  <= i_grant_count;
       if (!pick_hold) begin
-        rr_before_r   <= rr_mask_r;
-        rr_restore_r  <= rr_before_r;
-        pick_valid_r  <= pq_valid && !pick_dropped_r && !replay_r;
-        pick_fn_r     <= fn_r;
-        pick_onehot_r <= fn_onehot_r;
-        pick_pq_r     <= pq_idx;
-        pick_cq_r     <= cq_idx;
+        rr_before_r     <= rr_mask_r;
+        rr_restore_r    <= rr_before_r;
+        pick_valid_r    <= pq_valid && !pick_dropped_r && !replay_r;
+        pick_fn_r       <= fn_r;
+        pick_onehot_r   <= fn_onehot_r;
+        pick_pq_r       <= pq_idx;
+        pick_cq_r       <= cq_idx;
+        pick_is_admin_r <= pq_pick.admin;
+      end else if (held_pick.any) begin
+        pick_pq_r       <= held_pq_idx;
+        pick_cq_r       <= held_cq_idx;
+        pick_is_admin_r <= held_pick.admin;
+      end
+      // the admin SQ of the pick's function, looked up again while it is held
+      if (!pick_hold) begin
+        held_own_r          <= own;
+        held_admin_onehot_r <= admin_onehot;
+        pick_admin_pq_r     <= admin_pq;
+        pick_admin_cq_r     <= i_sq_cq[admin_pq];
+        pick_admin_owned_r  <= |(own & admin_onehot);
+      end else begin
+        pick_admin_cq_r    <= i_sq_cq[pick_admin_pq_r];
+        pick_admin_owned_r <= |(held_own_r & held_admin_onehot_r);
       end
     end
   end
@@ -338,6 +426,10 @@ module sqs_vqm_sched_pick
   assign o_pick_fn = pick_fn_r;
   assign o_pick_pq = pick_pq_r;
   assign o_pick_cq = pick_cq_r;
+  assign o_pick_is_admin = pick_is_admin_r;
+  assign o_pick_admin_pq = pick_admin_pq_r;
+  assign o_pick_admin_cq = pick_admin_cq_r;
+  assign o_pick_admin_owned = pick_admin_owned_r;
 
 `ifndef SYNTHESIS
   logic deficit_low;
@@ -345,41 +437,58 @@ module sqs_vqm_sched_pick
   always_comb begin
     deficit_low = 1'b0;
     for (int f = 0; f < NUM_FN; f++) begin
-      deficit_low |= deficit_r[f] < -DEF_W'(signed'(32'(NEED_MAX)));
+      deficit_low |= deficit_r[f] < DEF_W'(DEFICIT_FLOOR);
     end
   end
 
   a_deficit_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !deficit_low);
   a_pick_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pq_valid |-> $onehot(pq_grant));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pq_valid |-> $onehot(pq_pick.grant));
+  a_held_pick_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_hold && held_pick.any |-> i_pq_owned[held_pq_idx] && i_pq_owner[held_pq_idx] == pick_fn_r);
   a_pick_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pq_valid |-> i_pq_owned[pq_idx] && i_pq_owner[pq_idx] == fn_r);
+  a_charge_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      charge_live_r == i_charge_valid && (!i_charge_valid || charge_count_r == i_charge_count));
   a_charge_follows_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_charge_valid |-> charge_onehot_r == NUM_FN'(1) << i_charge_fn);
   a_pick_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_hold |=> pick_valid_r && $stable({pick_fn_r, pick_pq_r, pick_cq_r}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_hold |=> pick_valid_r && $stable(
+      pick_fn_r
+  ));
   a_stay_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stay |-> i_fn_elig[cur_r]);
 
   // function turn under holds and drops
   a_frozen_turn_stands :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      turn_frozen && !pick_dropped_r |=> $stable(cur_onehot_r));
+      turn_frozen && !pick_dropped_r |=> $stable(
+      cur_onehot_r
+  ));
   a_held_picks_repeated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_hold && !replay_r |=> ##1 {fn_valid_r, fn_onehot_r} == $past({fn_valid_r, fn_onehot_r}, 2)
-      ##1 ($past(pick_dropped_r) || {fn_valid_r, fn_onehot_r} == $past({fn_valid_r, fn_onehot_r}, 2)));
+      pick_hold && !replay_r |=> ##1 {fn_valid_r, fn_onehot_r} == $past(
+      {fn_valid_r, fn_onehot_r}, 2
+  ) ##1 ($past(
+      pick_dropped_r
+  ) || {fn_valid_r, fn_onehot_r} == $past(
+      {fn_valid_r, fn_onehot_r}, 2
+  )));
   a_drop_turn_back :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_dropped_r |=> cur_onehot_r == $past(charge_onehot_r) && !fn_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_dropped_r |=> cur_onehot_r == $past(
+      charge_onehot_r
+  ) && !fn_valid_r);
   a_drop_offered_again :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick_dropped_r ##1 (ready & cur_onehot_r) != '0 |=> fn_valid_r
-      && fn_onehot_r == $past(cur_onehot_r));
+      && fn_onehot_r == $past(
+      cur_onehot_r
+  ));
 `endif
 
 endmodule

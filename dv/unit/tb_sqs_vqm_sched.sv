@@ -14,6 +14,11 @@ module tb_sqs_vqm_sched;
   localparam int TABLE_WAIT = 400;
   localparam int RING_GRANTS = 120;
   localparam int RING_SPARE = NUM_FN - 1;
+  localparam int RULE_SQS = 3;
+  localparam int ADMIN_RAISES = 1500;
+  localparam int ADMIN_DRAIN_MAX = 200;
+  localparam int HELD_ROUNDS = 100;
+  localparam int HELD_WAIT_MAX = 200;
 
   typedef enum int {
     PHASE_RANDOM,
@@ -21,8 +26,17 @@ module tb_sqs_vqm_sched;
     PHASE_SPARSE,
     PHASE_SHARE,
     PHASE_PACED,
-    PHASE_RING
+    PHASE_RING,
+    PHASE_ADMIN,
+    PHASE_HELD
   } phase_e;
+
+  typedef enum int {
+    HELD_DYING,
+    HELD_GRANT_OK,
+    HELD_FENCE,
+    HELD_CREDITS
+  } held_e;
 
   // a grant taken by the fetch engine
   typedef struct {
@@ -330,6 +344,30 @@ module tb_sqs_vqm_sched;
   logic gfence_before = 1'b0;
   logic [NUM_PQ-1:0][PTR_W-1:0] tail_before = '0;
 
+  // function, queues and counts of the admin and held pick checks
+  longint sample_cycle = 0;
+  int rule_fn = -1;
+  int rule_admin = 0;
+  int rule_io = 1;
+  int shared_cq = -1;
+  held_e held_kind = HELD_DYING;
+  int admin_tail_1 = 0;
+  int admin_tail_2 = 0;
+  longint raise_cycle = 0;
+  bit raise_failed = 1'b0;
+  int raises = 0;
+  int raises_busy = 0;
+  int raises_failed = 0;
+  string raise_fail_text = "";
+  int late_io[8];
+  int io_last = -1;
+  int io_grants = 0;
+  int io_out_of_turn = 0;
+  int held_hits = 0;
+  longint dying_since[NUM_PQ];
+  longint grant_off_since = 0;
+  longint fence_since = 0;
+
   // knobs of the phase
   int ready_pct = 70;
   int drop_pct = 10;
@@ -450,6 +488,113 @@ module tb_sqs_vqm_sched;
     return 1'b0;
   endfunction
 
+  // Admin first and the I/O SQ turn in PHASE_ADMIN, and the rules of a held
+  // pick in PHASE_HELD, for the function rule_fn. Called before check_grant,
+  // so the model state is the one the grant was sized on.
+  task automatic check_rules(input bit offer);
+    int pq;
+    int fn;
+    int count;
+    int cq;
+    int credits;
+    int size;
+    int left;
+    int late;
+    bit busy;
+    if (rule_fn < 0) begin
+      return;
+    end
+    pq = int'(fetch_pq);
+    fn = int'(fetch_fn);
+    count = int'(fetch_count);
+    cq = int'(sq_cq[pq]);
+    credits = int'(cq_size[cq]) - cq_used[0][cq];
+    busy = fetch_valid && !fetch_ready;
+
+    // admin entries that a grant first offered now sees, up to the tail of two cycles before
+    size = int'(sq_size[rule_admin]) + 1;
+    left = (admin_tail_2 - fetch_head[0][rule_admin] + size) % size;
+
+    if (phase == PHASE_ADMIN) begin
+      if (int'(sq_tail[rule_admin]) != admin_tail_1) begin
+        raise_cycle  = sample_cycle;
+        raise_failed = 1'b0;
+        raises++;
+      end
+      late = int'(sample_cycle - raise_cycle);
+      if (late == 1 && busy) begin
+        raises_busy++;
+      end
+      if (offer && pq != rule_admin && left > 0) begin
+        check(1'b0, $sformatf(
+              "grant for pq %0d first offered %0d cycles after the tail of admin pq %0d rose, with %0d admin entries not granted",
+              pq, late, rule_admin, left));
+        late_io[(late < 7) ? late : 7]++;
+        if (!raise_failed) begin
+          raise_failed = 1'b1;
+          raises_failed++;
+          if (raises_failed <= 8) begin
+            raise_fail_text = {raise_fail_text, $sformatf(
+                               "\n  admin tail first seen at the edge of %0t, pq %0d first offered %0d cycles later (edge of %0t)",
+                               $time - 10 * late, pq, late, $time)};
+          end
+        end
+      end
+      if (offer && pq == rule_admin) begin
+        check(count <= entries_to(fetch_head[0][pq], admin_tail_2, size - 1), $sformatf(
+              "admin pq %0d granted %0d entries %0d cycles after its tail rose, %0d were visible",
+              pq, count, late, left));
+      end
+      if (offer && pq >= rule_io && pq < rule_io + RULE_SQS) begin
+        int turn;
+        turn = rule_io + (io_last - rule_io + 1) % RULE_SQS;
+        if (io_last >= 0 && pq != turn) begin
+          io_out_of_turn++;
+          check(1'b0, $sformatf("I/O SQ turn: pq %0d granted after pq %0d, the turn gives pq %0d", pq,
+                                io_last, turn));
+        end
+        io_last = pq;
+        io_grants++;
+      end
+    end
+
+    if (phase == PHASE_HELD) begin
+      // changes made while a grant waits on o_fetch, so the next pick is held
+      for (int q = rule_admin; q <= rule_io + RULE_SQS - 1; q++) begin
+        if (sq_dying[q] && !dying_before[q]) begin
+          dying_since[q] = sample_cycle;
+          held_hits += (held_kind == HELD_DYING && busy && q != pq) ? 1 : 0;
+        end
+      end
+      if (!fn_grant_ok[rule_fn] && grant_ok_before[rule_fn]) begin
+        grant_off_since = sample_cycle;
+        held_hits += (held_kind == HELD_GRANT_OK && busy) ? 1 : 0;
+      end
+      if (gfence && !gfence_before) begin
+        fence_since = sample_cycle;
+        held_hits += (held_kind == HELD_FENCE && busy) ? 1 : 0;
+      end
+
+      // The grant is sized in the cycle before its first offer, and a change
+      // that makes an SQ ineligible is not delayed, so a change of cycle E
+      // binds every grant first offered from E + 1.
+      if (offer) begin
+        check(!dying_before[pq], $sformatf(
+              "grant for pq %0d first offered %0d cycles after the SQ turned dying", pq,
+              sample_cycle - dying_since[pq]));
+        check(grant_ok_before[fn], $sformatf(
+              "grant for pq %0d of fn %0d first offered %0d cycles after the function lost its grant",
+              pq, fn, sample_cycle - grant_off_since));
+        check(!gfence_before, $sformatf(
+              "grant for pq %0d first offered %0d cycles after the global fence rose", pq,
+              sample_cycle - fence_since));
+        check(credits > 0, $sformatf(
+              "grant for pq %0d first offered with no credit left in its cq %0d", pq, cq));
+        held_hits += (held_kind == HELD_CREDITS && credits == count && !fetch_ready) ? 1 : 0;
+      end
+    end
+  endtask
+
   // every grant against the limits of the state it was sized on
   task automatic check_grant();
     int pq;
@@ -510,6 +655,8 @@ module tb_sqs_vqm_sched;
       offer = fetch_valid && !(fetch_offer_before && !fetch_taken_before);
       check(!(offer && events_before.clear), $sformatf(
             "grant for pq %0d made in the cycle of a queue clear", fetch_pq));
+      sample_cycle++;
+      check_rules(offer);
       if (offer) begin
         check_grant();
         if (phase == PHASE_PACED) begin
@@ -578,6 +725,8 @@ module tb_sqs_vqm_sched;
       grant_ok_before = fn_grant_ok;
       gfence_before = gfence;
       tail_before = sq_tail;
+      admin_tail_2 = admin_tail_1;
+      admin_tail_1 = int'(sq_tail[rule_admin]);
     end else begin
       events_before = '{default: 0};
       fetch_offer_before = 1'b0;
@@ -691,6 +840,9 @@ module tb_sqs_vqm_sched;
   function automatic int random_cq(input int pq);
     int f;
     f = owner_of(pq);
+    if (shared_cq >= 0 && f == rule_fn) begin
+      return shared_cq;
+    end
     return int'(fn_base[f]) + $urandom_range(0, int'(fn_count[f]) - 1);
   endfunction
 
@@ -1207,6 +1359,226 @@ module tb_sqs_vqm_sched;
     end
   endtask
 
+  // One function with its admin SQ and RULE_SQS I/O SQs. The other queues go
+  // to one other function and stay empty. Every entry is dropped at the fetch
+  // and the limits are wide, so only the entries and the rules bind.
+  task automatic set_rule_function(input int fn);
+    int base;
+    int other;
+    logic [NUM_FN-1:0][PQ_W-1:0] base_next;
+    logic [NUM_FN-1:0][PQ_CNT_W-1:0] count_next;
+    logic [NUM_PQ-1:0][FN_W-1:0] owner_next;
+    if (NUM_PQ < 2 * (RULE_SQS + 1) || NUM_FN < 2) begin
+      $fatal(1, "the admin and held pick checks need %0d queues and 2 functions",
+             2 * (RULE_SQS + 1));
+    end
+
+    // Wait for an edge first, because Verilator can apply the ranges that
+    // set_ranges wrote in the same time step after these.
+    @(posedge clk);
+    cycle++;
+    base  = (fn == 0) ? 0 : NUM_PQ - 1 - RULE_SQS;
+    other = (fn == 0) ? 1 : 0;
+    base_next = '0;
+    count_next = '0;
+    base_next[fn] = PQ_W'(base);
+    count_next[fn] = PQ_CNT_W'(RULE_SQS + 1);
+    base_next[other] = PQ_W'((fn == 0) ? RULE_SQS + 1 : 0);
+    count_next[other] = PQ_CNT_W'(NUM_PQ - RULE_SQS - 1);
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      owner_next[pq] = FN_W'((pq >= base && pq <= base + RULE_SQS) ? fn : other);
+      sq_busy[pq] = pq > base && pq <= base + RULE_SQS;
+      dying_since[pq] = 0;
+    end
+    fn_base <= base_next;
+    fn_count <= count_next;
+    pq_owner <= owner_next;
+    pq_owned <= '1;
+    fn_min <= '0;
+    fn_cap <= {NUM_FN{SLOT_W'(NUM_TAGS)}};
+    fn_weight <= {NUM_FN{WEIGHT_W'(1)}};
+    fn_grant_ok <= '1;
+    gfence <= 1'b0;
+    rule_fn = fn;
+    rule_admin = base;
+    rule_io = base + 1;
+    ready_pct = 50;
+    ready_period = 0;
+    keep_full = 1'b1;
+    drop_pct = 100;
+    refuse_pct = 0;
+    rel_drop_pct = 0;
+    tail_pct = 100;
+    adv_pct = 50;
+    toggle_per_mille = 0;
+    fence_per_mille = 0;
+    delete_per_mille = 0;
+  endtask
+
+  task automatic end_rule_function();
+    phase = PHASE_RANDOM;
+    hold_returns = 1'b0;
+    keep_full = 1'b0;
+    drain_and_clear();
+    rule_fn = -1;
+    shared_cq = -1;
+    set_ranges();
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      sq_busy[pq] = 1'b1;
+    end
+  endtask
+
+  // The admin SQ empty and the I/O SQs backlogged, the fetch engine ready in
+  // about half of the cycles. The admin tail is raised by 1 to 40 entries,
+  // and raised again once every entry is granted.
+  task automatic run_admin_first(input int fn);
+    int tail;
+    int size;
+    int waited;
+    set_rule_function(fn);
+    create_queues(4095, 4095, 4095, 4095);
+    run_cycles(50);
+    size = int'(sq_size[rule_admin]) + 1;
+    tail = int'(sq_tail[rule_admin]);
+    raises = 0;
+    raises_busy = 0;
+    raises_failed = 0;
+    raise_fail_text = "";
+    io_last = -1;
+    io_grants = 0;
+    io_out_of_turn = 0;
+    late_io = '{default: 0};
+    phase = PHASE_ADMIN;
+    for (int n = 0; n < ADMIN_RAISES; n++) begin
+      run_cycles($urandom_range(1, 12));
+      tail = (tail + $urandom_range(1, 40)) % size;
+      @(posedge clk);
+      cycle++;
+      drive_cycle();
+      sq_tail[rule_admin] <= PTR_W'(tail);
+      waited = 0;
+      do begin
+        run_cycles(1);
+        waited++;
+      end while (fetch_head[0][rule_admin] != tail && waited < ADMIN_DRAIN_MAX);
+      check(fetch_head[0][rule_admin] == tail, $sformatf(
+            "admin pq %0d of fn %0d not granted up to its tail %0d in %0d cycles", rule_admin, fn,
+            tail, ADMIN_DRAIN_MAX));
+    end
+    run_cycles(4);
+    $display(
+        "admin first, fn %0d: %0d raises, %0d with a grant waiting on o_fetch in the cycle after, %0d with an I/O grant before the admin entries%s",
+        fn, raises, raises_busy, raises_failed, raise_fail_text);
+    $display(
+        "I/O grants first offered before the admin entries, by cycles after the raise: 2: %0d, 3: %0d, 4: %0d, 5: %0d, 6: %0d, 7 or more: %0d",
+        late_io[2], late_io[3], late_io[4], late_io[5], late_io[6], late_io[7]);
+    $display("I/O SQ turn, fn %0d: %0d grants, %0d out of turn", fn, io_grants, io_out_of_turn);
+    check(raises == ADMIN_RAISES, $sformatf("%0d admin tail raises seen of %0d", raises,
+                                            ADMIN_RAISES));
+    check(raises_busy >= ADMIN_RAISES / 4, $sformatf(
+          "only %0d raises with a grant waiting on o_fetch", raises_busy));
+    check(io_grants >= ADMIN_RAISES, $sformatf("only %0d I/O grants", io_grants));
+    end_rule_function();
+  endtask
+
+  // Next I/O SQ in the turn after the grant that waits on o_fetch, which is
+  // the pick held behind it.
+  function automatic int held_pick();
+    return rule_io + (int'(fetch_pq) - rule_io + 1) % RULE_SQS;
+  endfunction
+
+  function automatic bit io_waiting();
+    bit ready_all;
+    ready_all = 1'b1;
+    for (int pq = rule_io; pq < rule_io + RULE_SQS; pq++) begin
+      ready_all &= sq_live[pq] && !sq_dying[pq];
+    end
+    return ready_all && fetch_valid && !fetch_ready && int'(fetch_pq) >= rule_io
+        && int'(fetch_pq) < rule_io + RULE_SQS;
+  endfunction
+
+  function automatic int cq_credits(input int cq);
+    return int'(cq_size[cq]) - cq_used[0][cq];
+  endfunction
+
+  // While a grant waits on o_fetch, the SQ of the pick held behind it, its
+  // function or every function loses its eligibility for a few cycles.
+  // With HELD_CREDITS the I/O SQs share one small CQ, and the returns stop
+  // until the grants have used up its credits.
+  task automatic run_held(input held_e kind, input int fn);
+    int waited;
+    int target;
+    held_kind = kind;
+    set_rule_function(fn);
+    if (kind == HELD_CREDITS) begin
+      shared_cq = rule_io;
+      create_queues(4095, 4095, 12, 60);
+    end else begin
+      create_queues(4095, 4095, 4095, 4095);
+    end
+    run_cycles(50);
+    held_hits = 0;
+    phase = PHASE_HELD;
+    for (int n = 0; n < HELD_ROUNDS; n++) begin
+      run_cycles($urandom_range(1, 12));
+      if (kind == HELD_CREDITS) begin
+        hold_returns = 1'b1;
+        waited = 0;
+        while (cq_credits(shared_cq) > 0 && waited < HELD_WAIT_MAX) begin
+          run_cycles(1);
+          waited++;
+        end
+        check(cq_credits(shared_cq) == 0, $sformatf(
+              "cq %0d keeps %0d credits with its returns held", shared_cq, cq_credits(shared_cq)));
+        run_cycles($urandom_range(4, 16));
+        hold_returns = 1'b0;
+        continue;
+      end
+
+      // a grant of an I/O SQ waits, and the fetch engine stays busy one more cycle
+      waited = 0;
+      do begin
+        run_cycles(1);
+        waited++;
+      end while (!io_waiting() && waited < HELD_WAIT_MAX);
+      check(io_waiting(), $sformatf("no I/O grant waiting on o_fetch in %0d cycles",
+                                    HELD_WAIT_MAX));
+      target = held_pick();
+      fetch_ready <= 1'b0;
+      case (kind)
+        HELD_DYING: sq_dying[target] <= 1'b1;
+        HELD_GRANT_OK: fn_grant_ok[rule_fn] <= 1'b0;
+        HELD_FENCE: gfence <= 1'b1;
+        default: ;
+      endcase
+      repeat ($urandom_range(4, 16)) begin
+        @(posedge clk);
+        cycle++;
+        drive_cycle();
+        gfence <= kind == HELD_FENCE;
+      end
+      fn_grant_ok[rule_fn] <= 1'b1;
+      gfence <= 1'b0;
+
+      // a dying SQ is deleted once its grants are back and then created again
+      waited = 0;
+      while (kind == HELD_DYING && !(sq_live[target] && !sq_dying[target])
+             && waited < HELD_WAIT_MAX * 4) begin
+        run_cycles(1);
+        waited++;
+      end
+      check(sq_live[target] && !sq_dying[target], $sformatf(
+            "pq %0d not created again after its delete", target));
+    end
+    run_cycles(8);
+    $display("held pick, fn %0d, %s: %0d rounds, %0d with the change made while a grant waited",
+             fn, kind.name(), HELD_ROUNDS, held_hits);
+    check(held_hits >= HELD_ROUNDS / 4, $sformatf(
+          "%s reached with a grant waiting on o_fetch in only %0d of %0d rounds", kind.name(),
+          held_hits, HELD_ROUNDS));
+    end_rule_function();
+  endtask
+
   task automatic finish();
     wait (table_done);
     if (errors == 0) begin
@@ -1281,6 +1653,22 @@ module tb_sqs_vqm_sched;
     void'($value$plusargs("TEST=%s", test_name));
     if (test_name == "fn_ring" || test_name == "fn_ring_weighted") begin
       run_ring_cases(test_name == "fn_ring_weighted");
+      finish();
+    end else if (test_name == "admin_first") begin
+      $timeformat(-9, 0, " ns", 0);
+      run_admin_first($urandom_range(1, NUM_VF));
+      run_admin_first(0);
+      finish();
+    end else if (test_name == "held_recheck") begin
+      held_e kinds[4];
+      int vf;
+      $timeformat(-9, 0, " ns", 0);
+      kinds = '{HELD_DYING, HELD_GRANT_OK, HELD_FENCE, HELD_CREDITS};
+      vf = $urandom_range(1, NUM_VF);
+      foreach (kinds[k]) begin
+        run_held(kinds[k], vf);
+        run_held(kinds[k], 0);
+      end
       finish();
     end else if (test_name != "") begin
       $fatal(1, "unknown test %s", test_name);

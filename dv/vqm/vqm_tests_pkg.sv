@@ -35,6 +35,8 @@ package vqm_tests_pkg;
   `include "vqm_test_cov.svh"
   `include "vqm_test_clear.svh"
   `include "vqm_test_sched.svh"
+  `include "vqm_test_ring.svh"
+  `include "vqm_test_admin.svh"
   `include "vqm_test_random.svh"
   `include "vqm_test_targets.svh"
 
@@ -51,7 +53,9 @@ package vqm_tests_pkg;
     vqm_test_fatal_cfs fatal_cfs;
     vqm_test_reset_first_writes reset_first_writes;
     vqm_test_sched_paced sched_paced;
+    vqm_test_sched_ring_weighted sched_ring_weighted;
     vqm_test_sq_cq_absent sq_cq_absent;
+    vqm_test_sched_admin_first sched_admin_first;
     vqm_test_fn_min_pool fn_min_pool;
     vqm_test_meet meet;
     vqm_test_review review;
@@ -122,6 +126,14 @@ package vqm_tests_pkg;
       "sched_paced": begin
         sched_paced = new(name);
         return sched_paced;
+      end
+      "sched_ring_weighted": begin
+        sched_ring_weighted = new(name);
+        return sched_ring_weighted;
+      end
+      "sched_admin_first": begin
+        sched_admin_first = new(name);
+        return sched_admin_first;
       end
       "sq_cq_absent": begin
         sq_cq_absent = new(name);
