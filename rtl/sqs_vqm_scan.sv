@@ -69,7 +69,8 @@ module sqs_vqm_scan
   logic [  NUM_PQ-1:0] mask_r;
   logic [  NUM_VF-1:0] mask_sel_r;
   logic [    VF_W-1:0] mask_idx_r;
-  logic                mask_use_cq_r;
+  logic [  NUM_PQ-1:0] mask_sq_r;
+  logic [  NUM_PQ-1:0] mask_cq_r;
 
   // reduce
   logic [  NUM_PQ-1:0] sq_in;
@@ -156,17 +157,20 @@ module sqs_vqm_scan
     end
   end
 
+  // The walked kind is applied to the range ahead of the register, because
+  // behind it the kind would fan out to every queue in front of the encoder.
   always_ff @(posedge i_clk) begin
-    mask_r        <= range;
-    mask_sel_r    <= sel_r;
-    mask_idx_r    <= sel_idx_r;
-    mask_use_cq_r <= sel_use_cq;
+    mask_r     <= range;
+    mask_sq_r  <= range & {NUM_PQ{!sel_use_cq}};
+    mask_cq_r  <= range & {NUM_PQ{sel_use_cq}};
+    mask_sel_r <= sel_r;
+    mask_idx_r <= sel_idx_r;
   end
 
   // lowest live queue of the range, and what is left in it
   assign sq_in   = i_sq_live & mask_r;
   assign cq_in   = i_cq_live & mask_r;
-  assign walk_in = mask_use_cq_r ? cq_in : sq_in;
+  assign walk_in = (i_sq_live & mask_sq_r) | (i_cq_live & mask_cq_r);
 
   always_comb begin
     below = walk_in;
