@@ -584,7 +584,13 @@ module sqs_vqm_sched
         || (cq_create_late_r && cq_create_late_pq_r == cq);
   endfunction
 
-  assign settling = i_q_clear || clear_r || clear_late_r || queue_settling(pick_pq, pick_cq);
+  assign settling = i_q_clear || clear_r || clear_late_r
+      || (i_sq_create_valid && i_sq_create_pq == pick_pq)
+      || (sq_create_r && sq_create_pq_r == pick_pq)
+      || (sq_create_late_r && sq_create_late_pq_r == pick_pq)
+      || (i_cq_create_valid && i_cq_create_pq == pick_cq)
+      || (cq_create_r && cq_create_pq_r == pick_cq)
+      || (cq_create_late_r && cq_create_late_pq_r == pick_cq);
   assign grant_legal = i_sq_live[pick_pq] && !i_sq_dying[pick_pq] && i_fn_grant_ok[pick_fn]
       && !i_gfence && !settling;
 

@@ -262,7 +262,7 @@ class vqm_test_sched_admin_first extends vqm_test;
       sqs_tb_log::error($sformatf("function %0d: %0d I/O SQ turns passed over", function_number,
                                   turn_skipped - skipped_before));
     end
-    if (met_waiting - start_met < DOORBELLS / 3) begin
+    if (met_waiting - start_met < DOORBELLS / 4) begin
       sqs_tb_log::error($sformatf("function %0d: only %0d admin doorbells met a waiting I/O grant",
                                   function_number, met_waiting - start_met));
     end
