@@ -169,7 +169,7 @@ module sqs_vqm_sched
   logic [    LIM_W-1:0]               size_resv;
   logic [   POOL_W-1:0]               size_pool;
   logic [   ROOM_W-1:0]               size_room;
-  logic [   GCNT_W-1:0]               room_count;
+  logic [   GCNT_W-1:0]               queue_count;
   logic [   GCNT_W-1:0]               pick_count;
   logic [    PTR_W-1:0]               grant_first;
   logic [    LIM_W-1:0]               admin_entries;
@@ -550,23 +550,25 @@ module sqs_vqm_sched
     if (size_room > ROOM_W'(size_gap)) begin
       size_room = ROOM_W'(size_gap);
     end
-    room_count = COUNT_MAX;
-    if (size_room < ROOM_W'(room_count)) begin
-      room_count = GCNT_W'(size_room);
-    end
-    pick_count = room_count;
+    pick_count = COUNT_MAX;
     if (size_entries < LIM_W'(pick_count)) begin
       pick_count = GCNT_W'(size_entries);
     end
     if (size_credits < LIM_W'(pick_count)) begin
       pick_count = GCNT_W'(size_credits);
     end
-    admin_count = room_count;
+    admin_count = COUNT_MAX;
     if (admin_entries < LIM_W'(admin_count)) begin
       admin_count = GCNT_W'(admin_entries);
     end
     if (admin_credits < LIM_W'(admin_count)) begin
       admin_count = GCNT_W'(admin_credits);
+    end
+    // the slots of the function come last, as their sum is the latest term
+    queue_count = admin_first_up ? admin_count : pick_count;
+    offer_count = queue_count;
+    if (size_room < ROOM_W'(offer_count)) begin
+      offer_count = GCNT_W'(size_room);
     end
   end
 
@@ -615,7 +617,6 @@ module sqs_vqm_sched
 
   assign offer_pq = admin_first_up ? admin_pq : pick_pq;
   assign offer_cq = admin_first_up ? admin_cq : pick_cq;
-  assign offer_count = admin_first_up ? admin_count : pick_count;
   assign offer_first = admin_first_up ? admin_first : grant_first;
 
   always_ff @(posedge i_clk) begin

@@ -65,13 +65,15 @@ module sqs_vqm_sched_pick
   logic        [   NUM_FN-1:0]                              arb_grant;
   logic        [     FN_W-1:0]                              arb_idx;
   logic                                                     arb_any;
-  logic signed [    DEF_W-1:0]                              base             [NUM_FN];
+  logic signed [    DEF_W-1:0]                              round_amount     [NUM_FN] [NUM_SHIFT];
   logic signed [    DEF_W-1:0]                              charge           [NUM_FN];
   logic signed [    DEF_W-1:0]                              kept             [NUM_FN];
   logic signed [    DEF_W-1:0]                              round_sum        [NUM_FN] [NUM_SHIFT];
   logic        [   NUM_FN-1:0][NUM_SHIFT-1:0][NUM_PEND-1:0] fits_nxt;
   logic        [   NUM_FN-1:0][NUM_SHIFT-1:0][NUM_PEND-1:0] fits_r;
   logic        [   NUM_FN-1:0][ NUM_PEND-1:0]               kept_above;
+  logic        [   NUM_FN-1:0][NUM_SHIFT-1:0][NUM_PEND-1:0] round_above;
+  logic        [   NUM_FN-1:0][NUM_SHIFT-1:0][NUM_PEND-1:0] amount_above;
   logic                                                     refill_r;
   logic        [   NUM_FN-1:0][NUM_SHIFT-1:0]               fits;
   logic        [NUM_SHIFT-1:0]                              all_fit;
@@ -222,19 +224,21 @@ module sqs_vqm_sched_pick
   // in that cycle, so a round never follows a round at once.
   always_comb begin
     for (int f = 0; f < NUM_FN; f++) begin
-      base[f] = i_fn_wait[f] ? deficit_r[f] : '0;
-      charge[f] = (i_fn_wait[f] && charge_live_r && charge_onehot_r[f]) ?
+      charge[f] = (charge_live_r && charge_onehot_r[f]) ?
           DEF_W'(signed'({1'b0, charge_count_r})) : '0;
-      kept[f] = base[f] - charge[f];
+      kept[f] = deficit_r[f] - charge[f];
       for (int level = 0; level < NUM_PEND; level++) begin
         kept_above[f][level] = kept[f] > DEF_W'(level * GRANT_MAX);
       end
       for (int step = 0; step < NUM_SHIFT; step++) begin
-        round_sum[f][step] =
-            add_sub(base[f], DEF_W'(signed'({1'b0, FILL_W'(i_fn_weight[f]) << step})), charge[f]);
+        round_amount[f][step] = DEF_W'(signed'({1'b0, FILL_W'(i_fn_weight[f]) << step}));
+        round_sum[f][step] = add_sub(deficit_r[f], round_amount[f][step], charge[f]);
         for (int level = 0; level < NUM_PEND; level++) begin
-          fits_nxt[f][step][level] = round_sum[f][step] > DEF_W'(level * GRANT_MAX);
+          round_above[f][step][level]  = round_sum[f][step] > DEF_W'(level * GRANT_MAX);
+          amount_above[f][step][level] = round_amount[f][step] > DEF_W'(level * GRANT_MAX);
         end
+        // a function with nothing waiting starts again from 0
+        fits_nxt[f][step] = i_fn_wait[f] ? round_above[f][step] : amount_above[f][step];
         fits[f][step] = fits_r[f][step][pending[f]];
       end
     end
@@ -259,7 +263,11 @@ module sqs_vqm_sched_pick
   always_comb begin
     for (int f = 0; f < NUM_FN; f++) begin
       deficit_nxt[f] = fill[f] ? round_sum[f][shift] : kept[f];
-      above_nxt[f]   = fill[f] ? fits_nxt[f][shift] : kept_above[f];
+      above_nxt[f]   = fill[f] ? round_above[f][shift] : kept_above[f];
+      if (!i_fn_wait[f]) begin
+        deficit_nxt[f] = '0;
+        above_nxt[f]   = '0;
+      end
     end
   end
 
