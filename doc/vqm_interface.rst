@@ -562,8 +562,9 @@ Fatal events. A function event taken on ``i_fevt`` makes the owner of its PQ
 fatal if it is a VF. An event on the event stream that is not contained, of
 command or queue severity, whose queue is the admin SQ of a VF (its base)
 makes that VF fatal. A fatal VF in READY, SHN_WAIT or ENABLING runs
-its teardown to FAILED. Events on a VF's I/O queues stay with the queue, as
-Squaresail-ERU handles them.
+its teardown to FAILED, whose first cycle is at the latest the fourth after
+the cycle in which the event is taken. Events on a VF's I/O queues stay with
+the queue, as Squaresail-ERU handles them.
 
 A VF is counted in FN_FATAL, and the FN_FATAL interrupt is set, when its
 teardown ends in FAILED after a fatal event in ENABLING, READY, SHN_WAIT or

@@ -530,7 +530,9 @@ class vqm_model;
     end_state[f] = target;
     reset_start[f] = cycle;
     set_state(f, FN_RESETTING);
-    uncertain_until[f] = cycle + 3;
+    // a fatal event passes the owner lookup of its queue first, so the reset starts up to
+    // four cycles after the model sees it
+    uncertain_until[f] = cycle + ((cause == RC_FATAL) ? 4 : 3);
   endfunction
 
   function bit range_busy(int f);
