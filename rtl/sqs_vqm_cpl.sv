@@ -52,6 +52,8 @@ module sqs_vqm_cpl
   logic                           in_valid_r;
   logic [    PQ_W-1:0]            in_cqid_r;
   logic [    PQ_W-1:0]            in_sqid_r;
+  logic [  NUM_PQ-1:0]            in_cq_onehot_r;
+  logic [  NUM_PQ-1:0]            in_sq_onehot_r;
   logic [   CID_W-1:0]            in_cid_r;
   logic [STATUS_W-1:0]            in_status_r;
   logic                           ready_r;
@@ -91,23 +93,37 @@ module sqs_vqm_cpl
   logic [   PTR_W-1:0]            slot_next;
   logic [ QSIZE_W-1:0]            wrap_size;
   logic                           adm_open_r;
+  logic [ QSIZE_W-1:0]            cq_size;
+  logic [   PTR_W-1:0]            sq_head;
 
   assign in_take = i_cqe_valid && o_cqe_ready;
   assign out_take = out_valid_r && i_cqp_ready;
   assign out_free = !out_valid_r || out_take;
 
-  assign cq_fn = i_pq_owner[in_cqid_r];
-  assign sq_fn = i_pq_owner[in_sqid_r];
+  // queue entries of the completion
+  always_comb begin
+    cq_fn = '0;
+    sq_fn = '0;
+    slot = '0;
+    cq_size = '0;
+    sq_head = '0;
+    for (int p = 0; p < NUM_PQ; p++) begin
+      cq_fn = cq_fn | (i_pq_owner[p] & {FN_W{in_cq_onehot_r[p]}});
+      sq_fn = sq_fn | (i_pq_owner[p] & {FN_W{in_sq_onehot_r[p]}});
+      slot = slot | (tail_r[p] & {PTR_W{in_cq_onehot_r[p]}});
+      cq_size = cq_size | (i_cq_size[p] & {QSIZE_W{in_cq_onehot_r[p]}});
+      sq_head = sq_head | (i_sq_head[p] & {PTR_W{in_sq_onehot_r[p]}});
+    end
+  end
+
   assign drop = i_fn_cpl_drop[cq_fn];
   assign move = in_valid_r && (drop || out_free);
   assign pass = move && !drop;
 
-  assign slot = tail_r[in_cqid_r];
   // The PF's admin CQ reads as size 0 once the controller leaves READY,
   // SHN_WAIT and SHN_DONE, while its completions still come until the queue
   // clear, so up to the clear its tail wraps at the admin size itself.
-  assign wrap_size = (in_cqid_r == '0 && adm_open_r) ? QSIZE_W'(i_adm_cq_size)
-      : i_cq_size[in_cqid_r];
+  assign wrap_size = (in_cq_onehot_r[0] && adm_open_r) ? QSIZE_W'(i_adm_cq_size) : cq_size;
   assign slot_next = (slot == wrap_size) ? '0 : slot + PTR_W'(1);
 
   // ready is registered, so the input stage takes a completion only when it
@@ -129,16 +145,22 @@ module sqs_vqm_cpl
   // input stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      in_valid_r  <= 1'b0;
-      in_cqid_r   <= '0;
-      in_sqid_r   <= '0;
-      in_cid_r    <= '0;
-      in_status_r <= '0;
+      in_valid_r     <= 1'b0;
+      in_cqid_r      <= '0;
+      in_sqid_r      <= '0;
+      in_cq_onehot_r <= NUM_PQ'(1);
+      in_sq_onehot_r <= NUM_PQ'(1);
+      in_cid_r       <= '0;
+      in_status_r    <= '0;
     end else begin
       if (in_take) begin
-        in_valid_r  <= 1'b1;
-        in_cqid_r   <= i_cqe_cqid;
-        in_sqid_r   <= i_cqe_sqid;
+        in_valid_r <= 1'b1;
+        in_cqid_r  <= i_cqe_cqid;
+        in_sqid_r  <= i_cqe_sqid;
+        for (int p = 0; p < NUM_PQ; p++) begin
+          in_cq_onehot_r[p] <= i_cqe_cqid == PQ_W'(p);
+          in_sq_onehot_r[p] <= i_cqe_sqid == PQ_W'(p);
+        end
         in_cid_r    <= i_cqe_cid;
         in_status_r <= i_cqe_status;
       end else if (move) begin
@@ -166,7 +188,7 @@ module sqs_vqm_cpl
         out_cq_r      <= in_cqid_r;
         out_cq_vqid_r <= in_cqid_r - i_fn_base[cq_fn];
         out_sq_vqid_r <= in_sqid_r - i_fn_base[sq_fn];
-        out_sq_head_r <= i_sq_head[in_sqid_r];
+        out_sq_head_r <= sq_head;
         out_slot_r    <= slot;
         out_cid_r     <= in_cid_r;
         out_status_r  <= in_status_r;
@@ -186,8 +208,10 @@ module sqs_vqm_cpl
     end else if (i_q_clear) begin
       tail_r <= '0;
     end else begin
-      if (pass) begin
-        tail_r[in_cqid_r] <= slot_next;
+      for (int p = 0; p < NUM_PQ; p++) begin
+        if (pass && in_cq_onehot_r[p]) begin
+          tail_r[p] <= slot_next;
+        end
       end
       if (i_cq_create_valid) begin
         tail_r[i_cq_create_pq] <= '0;

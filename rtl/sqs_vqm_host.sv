@@ -87,6 +87,8 @@ module sqs_vqm_host
   logic     [       31:0]                 trn_data_r;
   logic                                   trn_in_range_r;
   logic     [   PQ_W-1:0]                 trn_pq_r;
+  logic     [ NUM_PQ-1:0]                 trn_pq_onehot_r;
+  logic     [   PQ_W-1:0]                 in_pq;
 
   // vf registers
   logic     [ NUM_VF-1:0]                 cc_en_r;
@@ -102,6 +104,7 @@ module sqs_vqm_host
   logic                                   head_write_r;
   logic     [   PQ_W-1:0]                 head_write_pq_r;
   logic     [  PTR_W-1:0]                 head_write_value_r;
+  logic     [ NUM_PQ-1:0]                 head_write_onehot_r;
   logic                                   head_forward;
 
   // outputs
@@ -141,12 +144,23 @@ module sqs_vqm_host
   logic                                   chk_bad_value;
   logic                                   chk_sq_write;
   logic                                   chk_cq_write;
+  logic                                   cq_bad_reg;
+  logic                                   cq_bad_value;
+  logic                                   sel_sq_live;
+  logic     [QSIZE_W-1:0]                 sel_sq_size;
+  logic                                   sel_cq_live;
+  logic     [QSIZE_W-1:0]                 sel_cq_size;
+  logic     [  PTR_W-1:0]                 sel_cq_head;
+  logic     [  PTR_W-1:0]                 sel_cq_tail;
   logic     [ DIST_W-1:0]                 cq_entries;
   logic     [ DIST_W-1:0]                 dist_head_value;
   logic     [ DIST_W-1:0]                 dist_head_tail;
   logic                                   cq_new;
   logic     [  PTR_W-1:0]                 cur_head;
   logic     [  PTR_W-1:0]                 cur_tail;
+  logic                                   past_forward;
+  logic                                   past_table;
+  logic                                   past_tail;
 
   // decode
   always_comb begin
@@ -199,16 +213,18 @@ module sqs_vqm_host
 
   // translate
   assign in_vqid = VQ_W'((dec_addr_r - DB_BASE) >> 3);
+  assign in_pq   = i_fn_base[dec_fn_r] + PQ_W'(in_vqid);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      trn_valid_r    <= 1'b0;
-      trn_kind_r     <= HW_IGNORE;
-      trn_fn_r       <= '0;
-      trn_addr_r     <= '0;
-      trn_data_r     <= '0;
-      trn_in_range_r <= 1'b0;
-      trn_pq_r       <= '0;
+      trn_valid_r     <= 1'b0;
+      trn_kind_r      <= HW_IGNORE;
+      trn_fn_r        <= '0;
+      trn_addr_r      <= '0;
+      trn_data_r      <= '0;
+      trn_in_range_r  <= 1'b0;
+      trn_pq_r        <= '0;
+      trn_pq_onehot_r <= NUM_PQ'(1);
     end else if (trn_free) begin
       trn_valid_r    <= dec_valid_r;
       trn_kind_r     <= dec_kind_r;
@@ -216,7 +232,10 @@ module sqs_vqm_host
       trn_addr_r     <= dec_addr_r;
       trn_data_r     <= dec_data_r;
       trn_in_range_r <= 32'(in_vqid) < 32'(i_fn_count[dec_fn_r]);
-      trn_pq_r       <= i_fn_base[dec_fn_r] + PQ_W'(in_vqid);
+      trn_pq_r       <= in_pq;
+      for (int p = 0; p < NUM_PQ; p++) begin
+        trn_pq_onehot_r[p] <= in_pq == PQ_W'(p);
+      end
     end
   end
 
@@ -225,35 +244,99 @@ module sqs_vqm_host
   assign chk_value = trn_data_r[PTR_W-1:0];
   assign chk_db = trn_go && (trn_kind_r == HW_SQ_DB || trn_kind_r == HW_CQ_DB);
   assign chk_drop = !i_fn_db_ok[trn_fn_r];
+
+  // entries of the translated queue
+  always_comb begin
+    sel_sq_live = 1'b0;
+    sel_sq_size = '0;
+    sel_cq_live = 1'b0;
+    sel_cq_size = '0;
+    sel_cq_head = '0;
+    sel_cq_tail = '0;
+    for (int p = 0; p < NUM_PQ; p++) begin
+      sel_sq_live = sel_sq_live | (i_sq_live[p] && trn_pq_onehot_r[p]);
+      sel_sq_size = sel_sq_size | (i_sq_size[p] & {QSIZE_W{trn_pq_onehot_r[p]}});
+      sel_cq_live = sel_cq_live | (i_cq_live[p] && trn_pq_onehot_r[p]);
+      sel_cq_size = sel_cq_size | (i_cq_size[p] & {QSIZE_W{trn_pq_onehot_r[p]}});
+      sel_cq_head = sel_cq_head | (cq_head_r[p] & {PTR_W{trn_pq_onehot_r[p]}});
+      sel_cq_tail = sel_cq_tail | (i_cq_tail[p] & {PTR_W{trn_pq_onehot_r[p]}});
+    end
+  end
+
   // a CQ created in the check cycle is checked with its new pointers of 0
   assign cq_new = i_cq_create_valid && i_cq_create_pq == trn_pq_r;
   assign head_forward = head_write_r && head_write_pq_r == trn_pq_r;
-  assign cur_head = cq_new ? '0 : head_forward ? head_write_value_r : cq_head_r[trn_pq_r];
-  assign cur_tail = cq_new ? '0 : i_cq_tail[trn_pq_r];
-  assign cq_entries = DIST_W'(i_cq_size[trn_pq_r]) + DIST_W'(1);
+  assign cur_head = cq_new ? '0 : head_forward ? head_write_value_r : sel_cq_head;
+  assign cur_tail = cq_new ? '0 : sel_cq_tail;
+  assign cq_entries = DIST_W'(sel_cq_size) + DIST_W'(1);
   assign dist_head_value = (chk_value >= cur_head) ? DIST_W'(chk_value - cur_head)
       : DIST_W'(chk_value) + cq_entries - DIST_W'(cur_head);
   assign dist_head_tail = (cur_tail >= cur_head) ? DIST_W'(cur_tail - cur_head)
       : DIST_W'(cur_tail) + cq_entries - DIST_W'(cur_head);
 
+  // A distance from the head is the pointer, lifted by the queue entries when
+  // it lies below the head, less the head modulo 2**DIST_W. Both distances are
+  // compared through the lifted pointers, so that only compares wait for the
+  // head.
+  function automatic logic beyond_tail(logic [PTR_W-1:0] value, logic [PTR_W-1:0] head,
+                                       logic [PTR_W-1:0] tail, logic [DIST_W-1:0] entries);
+    logic [DIST_W-1:0] value_up;
+    logic [DIST_W-1:0] tail_up;
+    logic [       1:0] low;
+    logic              value_past;
+    logic              tail_past;
+    logic              above;
+    value_up = DIST_W'(value) + entries;
+    tail_up = DIST_W'(tail) + entries;
+    low = {value < head, tail < head};
+    value_past = value_up >= DIST_W'(head);
+    tail_past = tail_up >= DIST_W'(head);
+    case (low)
+      2'b00:   above = value > tail;
+      2'b01:   above = DIST_W'(value) > tail_up;
+      2'b10:   above = value_up > DIST_W'(tail);
+      default: above = value_up > tail_up;
+    endcase
+    return (value_past == tail_past) ? above : !value_past;
+  endfunction
+
+  // The distance check is made for each head it can take, and the pick of the
+  // head comes last. A CQ created in this cycle has head and tail 0.
+  assign past_forward = beyond_tail(chk_value, head_write_value_r, sel_cq_tail, cq_entries);
+  assign past_table = beyond_tail(chk_value, sel_cq_head, sel_cq_tail, cq_entries);
+  assign past_tail = cq_new ? chk_value != '0 : head_forward ? past_forward : past_table;
+
+  // The SQ and CQ checks are kept apart, so that the SQ tail writes never
+  // wait for the head distances of the CQ check.
   always_comb begin
-    chk_bad_reg   = 1'b0;
-    chk_bad_value = 1'b0;
+    cq_bad_reg   = 1'b0;
+    cq_bad_value = 1'b0;
     if (!trn_in_range_r) begin
-      chk_bad_reg = 1'b1;
-    end else if (trn_kind_r == HW_SQ_DB) begin
-      if (!i_sq_live[trn_pq_r]) chk_bad_reg = 1'b1;
-      else if (chk_value > i_sq_size[trn_pq_r]) chk_bad_value = 1'b1;
+      cq_bad_reg = 1'b1;
     end else begin
-      if (!i_cq_live[trn_pq_r]) chk_bad_reg = 1'b1;
-      else if (chk_value > i_cq_size[trn_pq_r]) chk_bad_value = 1'b1;
-      else if (dist_head_value > dist_head_tail) chk_bad_value = 1'b1;
+      if (!sel_cq_live) cq_bad_reg = 1'b1;
+      else if (chk_value > sel_cq_size) cq_bad_value = 1'b1;
+      else if (past_tail) cq_bad_value = 1'b1;
     end
   end
 
-  assign chk_sq_write = chk_db && !chk_drop && !chk_bad_reg && !chk_bad_value
-      && trn_kind_r == HW_SQ_DB;
-  assign chk_cq_write = chk_db && !chk_drop && !chk_bad_reg && !chk_bad_value
+  always_comb begin
+    chk_bad_reg   = cq_bad_reg;
+    chk_bad_value = cq_bad_value;
+    if (!trn_in_range_r) begin
+      chk_bad_reg = 1'b1;
+    end else if (trn_kind_r == HW_SQ_DB) begin
+      chk_bad_reg   = 1'b0;
+      chk_bad_value = 1'b0;
+      if (!i_sq_live[trn_pq_r]) chk_bad_reg = 1'b1;
+      else if (chk_value > i_sq_size[trn_pq_r]) chk_bad_value = 1'b1;
+    end
+  end
+
+  // an SQ doorbell moves on whenever it is valid
+  assign chk_sq_write = trn_valid_r && trn_kind_r == HW_SQ_DB && !chk_drop && trn_in_range_r
+      && sel_sq_live && chk_value <= sel_sq_size;
+  assign chk_cq_write = chk_db && !chk_drop && !cq_bad_reg && !cq_bad_value
       && trn_kind_r == HW_CQ_DB;
 
   // A CQ head is written to the table in the cycle after its check, which
@@ -269,6 +352,7 @@ module sqs_vqm_host
 
   always_ff @(posedge i_clk) begin
     head_write_pq_r    <= trn_pq_r;
+    head_write_onehot_r   <= trn_pq_onehot_r;
     head_write_value_r <= chk_value;
   end
 
@@ -279,8 +363,10 @@ module sqs_vqm_host
     end else begin
       if (i_sq_create_valid) sq_tail_r[i_sq_create_pq] <= '0;
       if (i_cq_create_valid) cq_head_r[i_cq_create_pq] <= '0;
-      if (chk_sq_write) sq_tail_r[trn_pq_r] <= chk_value;
-      if (head_write_r) cq_head_r[head_write_pq_r] <= head_write_value_r;
+      for (int p = 0; p < NUM_PQ; p++) begin
+        if (chk_sq_write && trn_pq_onehot_r[p]) sq_tail_r[p] <= chk_value;
+        if (head_write_r && head_write_onehot_r[p]) cq_head_r[p] <= head_write_value_r;
+      end
     end
   end
 

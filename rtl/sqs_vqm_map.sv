@@ -55,6 +55,7 @@ module sqs_vqm_map
   // write request
   cfg_state_e                             state_r;
   logic       [   FN_W-1:0]               req_fn_r;
+  logic       [ NUM_FN-1:0]               fn_onehot_r;
   cfg_field_e                             req_field_r;
   logic       [       31:0]               req_data_r;
   logic                                   done_r;
@@ -65,6 +66,11 @@ module sqs_vqm_map
   logic       [FIELD_W-1:0]               new_count;
   logic       [  FIELD_W:0]               new_end;
   logic       [ NUM_FN-1:0]               overlap;
+  logic       [FIELD_W-1:0]               cfg_base;
+  logic       [FIELD_W-1:0]               cfg_count;
+  logic       [  FIELD_W:0]               cfg_end;
+  logic       [ NUM_FN-1:0]               range_hit_r;
+  logic       [ NUM_PQ-1:0]               pq_in_range_r;
   logic                                   range_ok;
   logic                                   min_ok;
   logic                                   cap_ok;
@@ -77,12 +83,24 @@ module sqs_vqm_map
   logic       [       31:0]               cur_min;
   logic       [       31:0]               cur_cap;
   logic                                   is_vf;
+  logic       [ SLOT_W-1:0]               req_min_r;
+  logic       [ SLOT_W-1:0]               req_cap_r;
+  logic                                   sel_quiet;
+  logic                                   sel_online;
+  logic                                   write_online;
+  logic                                   write_range;
+  logic                                   write_min;
+  logic                                   write_cap;
+  logic                                   write_weight;
 
   // request capture
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r     <= CFG_IDLE;
       req_fn_r    <= '0;
+      fn_onehot_r <= NUM_FN'(1);
+      req_min_r   <= '0;
+      req_cap_r   <= '0;
       req_field_r <= CFG_ONLINE;
       req_data_r  <= '0;
       done_r      <= 1'b0;
@@ -93,7 +111,14 @@ module sqs_vqm_map
       case (state_r)
         CFG_IDLE: begin
           if (i_cfg_valid) begin
-            req_fn_r    <= i_cfg_fn;
+            req_fn_r <= i_cfg_fn;
+            for (int f = 0; f < NUM_FN; f++) begin
+              fn_onehot_r[f] <= i_cfg_fn == FN_W'(f);
+            end
+            // the table is written only at the end of a check, so the
+            // entries taken here and the range checks hold through it
+            req_min_r   <= min_r[i_cfg_fn];
+            req_cap_r   <= cap_r[i_cfg_fn];
             req_field_r <= i_cfg_field;
             req_data_r  <= i_cfg_data;
             state_r     <= CFG_CHECK;
@@ -124,13 +149,40 @@ module sqs_vqm_map
     end
   end
 
+  // range of a new request against the table
+  assign cfg_base  = i_cfg_data[7:0];
+  assign cfg_count = i_cfg_data[23:16];
+  assign cfg_end   = {1'b0, cfg_base} + {1'b0, cfg_count};
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == CFG_IDLE && i_cfg_valid) begin
+      for (int f = 0; f < NUM_FN; f++) begin
+        range_hit_r[f] <= count_r[f] != '0 && cfg_count != '0
+            && (FIELD_W + 1)'(cfg_base) < (FIELD_W + 1)'(base_r[f]) + (FIELD_W + 1)'(count_r[f])
+            && (FIELD_W + 1)'(base_r[f]) < cfg_end;
+      end
+      for (int p = 0; p < NUM_PQ; p++) begin
+        pq_in_range_r[p] <= (FIELD_W + 1)'(p) >= {1'b0, cfg_base} && (FIELD_W + 1)'(p) < cfg_end;
+      end
+    end
+  end
+
+  always_comb begin
+    sel_quiet  = 1'b0;
+    sel_online = 1'b0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      sel_quiet  = sel_quiet | (i_fn_quiet[f] && fn_onehot_r[f]);
+      sel_online = sel_online | (online_r[f] && fn_onehot_r[f]);
+    end
+  end
+
   // field checks
   assign is_vf = req_fn_r != '0;
   assign fn_ok = 32'(req_fn_r) < NUM_FN;
-  assign quiet_ok = fn_ok && i_fn_quiet[req_fn_r] && !(is_vf && online_r[req_fn_r]);
+  assign quiet_ok = fn_ok && sel_quiet && !(is_vf && sel_online);
   assign req_value = req_data_r;
-  assign cur_min = 32'(min_r[req_fn_r]);
-  assign cur_cap = 32'(cap_r[req_fn_r]);
+  assign cur_min = 32'(req_min_r);
+  assign cur_cap = 32'(req_cap_r);
 
   assign new_base = req_data_r[7:0];
   assign new_count = req_data_r[23:16];
@@ -138,16 +190,14 @@ module sqs_vqm_map
 
   always_comb begin
     for (int f = 0; f < NUM_FN; f++) begin
-      overlap[f] = FN_W'(f) != req_fn_r && count_r[f] != '0 && new_count != '0
-          && (FIELD_W + 1)'(new_base) < (FIELD_W + 1)'(base_r[f]) + (FIELD_W + 1)'(count_r[f])
-          && (FIELD_W + 1)'(base_r[f]) < new_end;
+      overlap[f] = !fn_onehot_r[f] && range_hit_r[f];
     end
   end
 
   assign range_ok = (is_vf && new_count == '0)
       || (new_end <= PQS && overlap == '0 && (is_vf ? new_base != '0 : new_base == '0));
 
-  assign min_sum_nxt = min_sum_r - SUM_W'(min_r[req_fn_r]) + SUM_W'(req_value[SLOT_W-1:0]);
+  assign min_sum_nxt = min_sum_r - SUM_W'(req_min_r) + SUM_W'(req_value[SLOT_W-1:0]);
   assign min_ok = req_value <= TAGS && req_value <= cur_cap && 32'(min_sum_nxt) <= TAGS;
   assign cap_ok = req_value <= TAGS && req_value >= cur_min;
   assign weight_ok = req_data_r[WEIGHT_W-1:0] != '0;
@@ -166,6 +216,26 @@ module sqs_vqm_map
     end
   end
 
+  // write enables
+  always_comb begin
+    write_online = 1'b0;
+    write_range  = 1'b0;
+    write_min    = 1'b0;
+    write_cap    = 1'b0;
+    write_weight = 1'b0;
+    if (state_r == CFG_CHECK && write_ok) begin
+      case (req_field_r)
+        CFG_ONLINE: write_online = 1'b1;
+        CFG_RANGE: write_range = 1'b1;
+        CFG_MIN: write_min = 1'b1;
+        CFG_CAP: write_cap = 1'b1;
+        CFG_WEIGHT: write_weight = 1'b1;
+        default: begin
+        end
+      endcase
+    end
+  end
+
   // table update
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -179,30 +249,28 @@ module sqs_vqm_map
       end
       min_sum_r <= '0;
     end else begin
-      if (state_r == CFG_CHECK && write_ok) begin
-        case (req_field_r)
-          CFG_ONLINE: begin
-            if (is_vf) begin
-              online_r[req_fn_r] <= req_data_r[0];
-            end
+      if (write_min) begin
+        min_sum_r <= min_sum_nxt;
+      end
+      for (int f = 0; f < NUM_FN; f++) begin
+        if (fn_onehot_r[f]) begin
+          if (write_online && f != 0) begin
+            online_r[f] <= req_data_r[0];
           end
-          CFG_RANGE: begin
-            base_r[req_fn_r]  <= (new_count == '0) ? '0 : new_base[PQ_W-1:0];
-            count_r[req_fn_r] <= new_count[PQ_CNT_W-1:0];
+          if (write_range) begin
+            base_r[f]  <= (new_count == '0) ? '0 : new_base[PQ_W-1:0];
+            count_r[f] <= new_count[PQ_CNT_W-1:0];
           end
-          CFG_MIN: begin
-            min_r[req_fn_r] <= req_value[SLOT_W-1:0];
-            min_sum_r       <= min_sum_nxt;
+          if (write_min) begin
+            min_r[f] <= req_value[SLOT_W-1:0];
           end
-          CFG_CAP: begin
-            cap_r[req_fn_r] <= req_value[SLOT_W-1:0];
+          if (write_cap) begin
+            cap_r[f] <= req_value[SLOT_W-1:0];
           end
-          CFG_WEIGHT: begin
-            weight_r[req_fn_r] <= req_data_r[WEIGHT_W-1:0];
+          if (write_weight) begin
+            weight_r[f] <= req_data_r[WEIGHT_W-1:0];
           end
-          default: begin
-          end
-        endcase
+        end
       end
       if (i_all_offline) begin
         for (int f = 1; f < NUM_FN; f++) begin
@@ -218,9 +286,9 @@ module sqs_vqm_map
       owner_r   <= '0;
       owned_r   <= '1;
       contain_r <= '0;
-    end else if (state_r == CFG_CHECK && write_ok && req_field_r == CFG_RANGE) begin
+    end else if (write_range) begin
       for (int p = 0; p < NUM_PQ; p++) begin
-        if ((FIELD_W + 1)'(p) >= {1'b0, new_base} && (FIELD_W + 1)'(p) < new_end) begin
+        if (pq_in_range_r[p]) begin
           owner_r[p]   <= req_fn_r;
           owned_r[p]   <= 1'b1;
           contain_r[p] <= is_vf;
