@@ -597,15 +597,17 @@ module sqs_vqm_fn
           end
 
           JOB_SHN: begin
-            if (res_drained && !res_busy_any) begin
-              state_nxt[vf] = FN_RESETTING;
-              cause_nxt[vf] = RC_SHN;
-              job_nxt[vf]   = JOB_SETTLE;
-            end
           end
 
           default: empty_set = !res_sq_any && !res_cq_any;
         endcase
+      end
+
+      // the shutdown wait ends on the flags of the range, whatever the scan serves
+      if (!changed && job_r[vf] == JOB_SHN && range_drained[vf] && !range_busy_any[vf]) begin
+        state_nxt[vf] = FN_RESETTING;
+        cause_nxt[vf] = RC_SHN;
+        job_nxt[vf]   = JOB_SETTLE;
       end
 
       // Waits of the teardown, on the flags of the range. Inside a teardown only
@@ -698,7 +700,6 @@ module sqs_vqm_fn
     always_comb begin
       case (job_r[vf])
         JOB_CREATE_CQ, JOB_CREATE_SQ, JOB_DELETE_SQ, JOB_DELETE_CQ: scan_req[vf] = !want_r[vf];
-        JOB_SHN: scan_req[vf] = 1'b1;
         JOB_IDLE:
         scan_req[vf] = !empty_r[vf] && !vf_online[vf] && (state_r[vf] == FN_DISABLED
             || state_r[vf] == FN_FAILED || state_r[vf] == FN_FLR_DONE);
@@ -924,7 +925,7 @@ module sqs_vqm_fn
   // The teardown waits on the live bits alone, and the pf entries of the
   // table are not needed here.
   assign unused_inputs = ^{i_sq_dying, i_cq_dying, i_edone_pq, i_fn_online[0], i_fn_count[0],
-                           i_fn_inflight[0], i_fw_idle[0]};
+                           i_fn_inflight[0], i_fw_idle[0], res_drained, res_busy_any};
 
 `ifndef SYNTHESIS
   logic [NUM_VF-1:0] queues_gone;
