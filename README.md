@@ -358,25 +358,20 @@ release.
   its decision) is taken as unreachable by reading the RTL, with no proof.
   The points not reached are listed in [doc/coverage.rst](doc/coverage.rst).
 - `sqs_vqm` meets 533 MHz at its three shipped sizes only by the layout
-  repair estimate of synthesis (4, 2 and 1 ps). Its netlist as written misses
-  by 244 ps at 1024/64/15, 105 ps at 64/1/1 and 286 ps at 4096/128/63, worst
-  at the range scan of `sqs_vqm_fn`, the SQ tails of `sqs_vqm_host` and the
-  engine outputs of `sqs_vqm_fn`
-  (`make synth SYNTH_TOP=sqs_vqm ...`, syn/README.rst).
+  repair estimate of synthesis (6, 9 and 5 ps). Its netlist as written misses
+  by 179 ps at 1024/64/15, 152 ps at 64/1/1 and 342 ps at 4096/128/63, worst
+  at the deficit tests of the scheduler's function pick, the sizing of a
+  grant into the fetch count, and the turn of the engine commands of
+  `sqs_vqm_fn` (`make synth SYNTH_TOP=sqs_vqm ...`, syn/README.rst). At
+  64/1/1 that is more than the 133 ps listed before the repairs of this
+  release, which those repairs were not to raise. Two attempts at the scheduler's
+  paths and one at the selects of four other units left it there. The
+  written netlist moves by 100 ps and more at units whose RTL did not
+  change, and 110 ps was seen at 64/1/1 on an earlier revision of this
+  release.
 - After a queue clear the scheduler clamps at zero the counts that returns and
   releases of older grants would take below it. Its assertions on count wraps
   are relaxed from the clear until the next grant.
-- The scheduler sizes a new round on the deficits of the cycle before, which
-  do not yet hold the grants of the picks still in its pipeline. With unequal
-  weights a round can then leave a function's deficit at 0 or below, so that
-  the function is passed over for a round, and `vqm_sched_fn_ring_weighted`
-  fails. Sizing the round on the deficits less the picks in the pipeline
-  passes it, but puts the deficit update on the scheduler's latest path, which
-  already misses the clock in the written netlist.
-- The specification of `sqs_vqm` does not state the cycles from a function
-  event on `i_fevt` to the first cycle of the VF's teardown. The reference
-  model allows three cycles, and a registered admin context pick that makes
-  it four was left out of the RTL for that reason.
 - The reference model of the queue manager lets a VF's CSTS levels and
   FN_STATUS trail its state by 24 cycles plus one per function, because the
   specification gives only the earliest cycle in which a teardown with nothing
@@ -399,14 +394,10 @@ release.
 - The equivalence proofs of mutant m50 start from registers at 0 with
   undefined bits tied to 0, which is weaker than the other proofs, because a
   proof from an unknown state had not ended after 10 minutes at 15 VFs.
-- At some seeds, `vqm_random_b` and `vqm_random_vf1` stop on a CQ head
-  doorbell that `sqs_vqm` takes a few cycles after a VF's normal shutdown
-  wait ends, which the reference model drops. The function-reset engine ends
-  that wait on per-VF flags that arrive two cycles late, so the teardown
-  starts up to five cycles after the wait ends, where the model allows three.
-  The specification gives no bound there, so it is open whether the model or
-  the design is wrong. Both pass at the seeds of the test list in both
-  simulators.
+- The specification gives no bound on the cycles from the end of a normal
+  shutdown wait to the first cycle of the teardown. The function-reset engine
+  takes three, and the reference model allows three, so a doorbell taken in
+  between is checked against the state the model predicts.
 - CI is aimed at half an hour on 8 cores. A whole `.ci/run` of this release
   took 3,311 seconds on 8 cores, `make coverage` being the
   longest target. Two attempts were made earlier (coverage builds shared per
@@ -418,12 +409,24 @@ release.
   the project simulator. Both tests and their `_small` and `_large` forms are
   marked `known_issue_verilator` until their drivers are made race-free.
 - `sqs_vqm` has no formal proofs yet, and no layout.
-- In Verilator, `vqm_vf_states` stops on a grant for an SQ of VF 1 offered
-  four cycles after the reference model put the VF in RESETTING, where the
-  model allows two. It passes in the project simulator. The cause is not
-  traced; it came with the changes of this release to the scheduler's
-  function turn or to the start of a VF's teardown (see the item on the
-  shutdown wait), and the test is marked `known_issue_verilator`.
+- In the system testbench of `sqs_vqm` a test posts its APB requests on the
+  clock edge at which the models are stepped, and the two simulators order
+  the two differently, so one seed gives different traffic in each from
+  about cycle 40 on. A pass at a seed in one simulator says nothing of that
+  seed in the other.
+- A review of the units of `sqs_vqm` for values held while an output waits
+  found three that are used later without the rules that changed meanwhile,
+  none of them covered by a test yet. A CQ head held on `o_cqh` is still
+  passed to the CQ post engine after its CQ was deleted and created again,
+  because neither DELETE_CQ nor the create waits for it. An admin context
+  offered on `o_actx` for an enabling VF stays offered after the VF's
+  teardown starts, and is taken in RESETTING or DISABLED, which the reference
+  model reports; the enable and the trigger can also meet in one cycle so
+  that the context is first offered in RESETTING. A firmware command that
+  passed its check while its VF was READY and waits in the merge is passed to
+  Squaresail-ERU after the VF's teardown started, and the teardown then
+  deletes what it created. The specification gives no rule for any of the
+  three cases.
 - `eru_delete_under_load` holds the walk steps to the bound that the main
   lane's turn gives, but allows 32 cycles beyond it for the done entry,
   because the specification gives the latencies from the fence to the first
