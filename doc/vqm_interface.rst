@@ -397,13 +397,13 @@ on from the function after the one served last. Only a grant is a turn. The
 cycles in which a grant waits on ``o_fetch`` for ``i_fetch_ready`` move the
 ring on for no function, and a grant that the scheduler prepares but does not
 offer, because it would be empty, is no longer allowed or gives way to the
-admin SQ, leaves the turn with its function. The order of the grants therefore does not depend on how often
-the fetch engine is ready. A function that is not
-eligible while it still has entries waiting keeps its deficit, so a function
-that waited for slots is served by its weight once slots are free. A function
-with no entry waiting in any SQ has its deficit set to 0. Inside a function
-the admin SQ is granted first whenever it is eligible, then the I/O SQs in
-round robin, whose turn moves on only with a grant.
+admin SQ, leaves the turn with its function. The order of the grants
+therefore does not depend on how often the fetch engine is ready. A function
+that is not eligible while it still has entries waiting keeps its deficit, so
+a function that waited for slots is served by its weight once slots are free.
+A function with no entry waiting in any SQ has its deficit set to 0. Inside a
+function the admin SQ is granted first whenever it is eligible, then the I/O
+SQs in round robin, whose turn moves on only with a grant.
 
 The grant order is not predicted exactly by the reference model. The model
 checks every grant against the limits above, and the shares are a target.

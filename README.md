@@ -215,11 +215,11 @@ memory model. The conditions of each test are in
 | target | test | requirement | measured |
 | --- | --- | --- | --- |
 | doorbell writes taken, sustained | `vqm_target_doorbell` | 1 per cycle | 1.00 per cycle |
-| completion shares against weight shares, every function backlogged, equal weights | `vqm_target_shares` | within 5% | 0.30% |
-| the same with weights 1, 2, 4 and 8 repeated | `vqm_target_shares` | within 5% | 0.46% |
-| VF FLR acknowledge after the last burst of its commands ends, 8 I/O queue pairs, 256 commands in flight | `vqm_target_flr` | 1,000 cycles | 97 cycles |
-| completions of the PF and 10 VFs while 4 VFs are reset by FLR and a fifth stops reading its CQ, against a baseline | `vqm_target_isolation` | within 3% | 1.98% |
-| 99th-percentile command latency of the same functions, against the baseline | `vqm_target_isolation` | within 10% | 8.65% lower |
+| completion shares against weight shares, every function backlogged, equal weights | `vqm_target_shares` | within 5% | 0.26% |
+| the same with weights 1, 2, 4 and 8 repeated | `vqm_target_shares` | within 5% | 0.29% |
+| VF FLR acknowledge after the last burst of its commands ends, 8 I/O queue pairs, 256 commands in flight | `vqm_target_flr` | 1,000 cycles | 94 cycles |
+| completions of the PF and 10 VFs while 4 VFs are reset by FLR and a fifth stops reading its CQ, against a baseline | `vqm_target_isolation` | within 3% | 1.89% |
+| 99th-percentile command latency of the same functions, against the baseline | `vqm_target_isolation` | within 10% | 8.46% lower |
 | fetch grants per cycle, every SQ backlogged, and with sparse doorbells | `vqm_sched` | 1 per cycle | 1.000 per cycle in both |
 
 Synthesis on ASAP7 (slow corner, 1.875 ns), measured by `make synth` at each
@@ -231,13 +231,14 @@ area, so a met clock shows a small slack. Cells, registers and area by unit are 
 The SR-IOV queue manager `sqs_vqm` is synthesized alone with its own
 constraints (`make synth SYNTH_TOP=sqs_vqm SYNTH_F=rtl/sqs_vqm.f
 SYNTH_SDC=syn/sqs_vqm.sdc` and the sizes below). It meets 1.875 ns at every
-shipped size.
+shipped size by that estimate, and its netlist as written misses (see the
+known issues).
 
 | sizes (tags/queues/VFs) | size arguments | slack | area | cells | registers |
 | --- | --- | --- | --- | --- | --- |
-| 1024/64/15 | `NUM_TAGS=1024 NUM_IOQ=64 NUM_VF=15` | 4 ps | 14,062.2 um2 | 115,890 | 19,751 |
-| 64/1/1 | `NUM_TAGS=64 NUM_IOQ=1 NUM_VF=1` | 2 ps | 1,907.1 um2 | 14,023 | 3,601 |
-| 4096/128/63 | `NUM_TAGS=4096 NUM_IOQ=128 NUM_VF=63` | 1 ps | 38,914.2 um2 | 337,688 | 49,714 |
+| 1024/64/15 | `NUM_TAGS=1024 NUM_IOQ=64 NUM_VF=15` | 6 ps | 15,646.9 um2 | 132,185 | 20,772 |
+| 64/1/1 | `NUM_TAGS=64 NUM_IOQ=1 NUM_VF=1` | 9 ps | 2,037.7 um2 | 15,206 | 3,690 |
+| 4096/128/63 | `NUM_TAGS=4096 NUM_IOQ=128 NUM_VF=63` | 5 ps | 43,144.4 um2 | 377,008 | 52,515 |
 
 | sizes (tags/queues/engines) | make command | slack | area | cells | registers | macros |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -296,14 +297,17 @@ properties also run as assertions in the simulator.
 of the list ([doc/coverage.rst](doc/coverage.rst)) and requires 90% of the
 line and branch points of every unit and of the whole RTL, with 6 exclusions
 and one unit's lines held to 85%, each with its reason. A whole run in the
-`.ci/run` of this release measured 98.1% of the line points (811 of 827) and
-99.0% of the branch points (1,154 of 1,166) as Verilator counts them, with
+`.ci/run` of this release measured 98.1% of the line points (836 of 852) and
+99.0% of the branch points (1,206 of 1,218) as Verilator counts them, with
 every one of the 322 cover bins that are not excluded hit. Squaresail-ERU
 reached 100% in every unit but `sqs_tdn` (97.9% of lines), and the lowest
-units of `sqs_vqm` were `sqs_vqm_fn` (88.3% of lines, 94.7% of branches) and
-`sqs_vqm_qtbl` (90.0% of lines). In that run `vqm_vf_states` failed in
-Verilator (see the known issues; it is marked since), the forms of `vqm_host`
-and `vqm_map` failed as marked, and every other test passed.
+units of `sqs_vqm` were `sqs_vqm_fn` (86.8% of lines, 66 of 76, and 94.7% of
+branches) and `sqs_vqm_qtbl` (90.0% of lines). In that run three forms of
+`vqm_host` and `vqm_map` failed as marked, and every other test passed. The
+coverage run prints the target figures without their bounds, and in
+Verilator `vqm_target_isolation` measured its 99th-percentile latency 10.55%
+lower than the baseline, outside the 10% that `make test` holds it to in the
+project simulator.
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv`, deliberate
 one-line faults, to a copy of the tree
@@ -315,9 +319,9 @@ waived with its reason. All 60 rows ran in that `.ci/run`: 58 passed
 and the 2 waived rows were skipped.
 
 `.ci/run` runs every target at once under one jobserver. A whole run of this
-release on a clean clone took 3,311 seconds for coverage, test, mutants, lint
-and elab on 8 cores, with the proofs beside them. `make test` passed 254 tests
-with `vqm_sched_fn_ring_weighted` failing as listed, and the proofs passed. The
+release on a clean clone took 1,946 seconds for coverage, test, mutants, lint
+and elab on 8 cores, with the proofs beside them. `make test` passed all 260
+tests, and the proofs passed. The
 times of each target alone, measured earlier at `JOBS=4` on the shared
 machine:
 
@@ -399,7 +403,7 @@ release.
   takes three, and the reference model allows three, so a doorbell taken in
   between is checked against the state the model predicts.
 - CI is aimed at half an hour on 8 cores. A whole `.ci/run` of this release
-  took 3,311 seconds on 8 cores, `make coverage` being the
+  took 1,946 seconds on 8 cores, `make coverage` being the
   longest target. Two attempts were made earlier (coverage builds shared per
   size, then one jobserver over every target).
 - In Verilator, `vqm_host` stops on its check that each VF keeps its own
@@ -441,6 +445,6 @@ release.
   the clear rule of the posted tails too. `vqm_cpl_at_clear` stops head
   doorbells before its burst to stay off the case, which is undecided.
 - The lines of `sqs_vqm_fn` are held to 85 % in the coverage check instead
-  of 90 % (87.8 %, 65 of 74, in the last coverage run), because Verilator
+  of 90 % (86.8 %, 66 of 76, in the last coverage run), because Verilator
   counts no case item of a function that ends in a return, and 9 of its line
   points are such items (doc/coverage.rst).
