@@ -148,6 +148,8 @@ module sqs_vqm_fn
   logic         [    NUM_VF-1:0][ PQ_CNT_W-1:0] cursor_nxt;
   logic         [    NUM_VF-1:0][ENG_OUT_W-1:0] eng_out_r;
   logic         [    NUM_VF-1:0][ENG_OUT_W-1:0] eng_out_nxt;
+  logic         [    NUM_VF-1:0][ENG_OUT_W-1:0] eng_out_up;
+  logic         [    NUM_VF-1:0][ENG_OUT_W-1:0] eng_out_down;
   logic         [    NUM_VF-1:0][TIMEOUT_W-1:0] timer_r;
   logic         [    NUM_VF-1:0][TIMEOUT_W-1:0] timer_nxt;
   logic         [    NUM_VF-1:0][ NUM_PART-1:0] timer_zero_r;
@@ -167,6 +169,8 @@ module sqs_vqm_fn
   logic         [    NUM_VF-1:0]                turn_r;
   logic         [    NUM_VF-1:0]                turn_nxt;
   logic         [    NUM_VF-1:0][     PQ_W-1:0] pick;
+  logic         [    NUM_VF-1:0][ PQ_CNT_W-1:0] pick_after;
+  logic         [    NUM_VF-1:0]                withdraw;
   logic         [    NUM_VF-1:0]                want_r;
   logic         [    NUM_VF-1:0]                want_nxt;
   logic         [    NUM_VF-1:0]                fatal_end;
@@ -187,7 +191,7 @@ module sqs_vqm_fn
   logic         [    NUM_VF-1:0]                flr_prev_r;
 
   // controller of sqs_eru
-  ctrl_state_e                                  ctrl_prev_r;
+  logic                                         ctrl_served_r;
   logic                                         ctrl_ready;
   logic                                         all_off_now;
   logic                                         all_offline_r;
@@ -208,6 +212,7 @@ module sqs_vqm_fn
   logic         [      VF_W-1:0]                res_vf;
   logic                                         res_pick_valid;
   logic         [      PQ_W-1:0]                res_pick;
+  logic         [  PQ_CNT_W-1:0]                res_pick_after;
   logic                                         res_sq_any;
   logic                                         res_cq_any;
   logic                                         res_busy_any;
@@ -221,11 +226,16 @@ module sqs_vqm_fn
   // engine command port
   logic                                         ecmd_free;
   logic                                         ecmd_load;
+  logic         [    NUM_VF-1:0]                ecmd_mask_r;
+  logic         [    NUM_VF-1:0]                ecmd_mask_nxt;
   logic         [    NUM_VF-1:0]                ecmd_grant;
   logic         [      VF_W-1:0]                ecmd_idx;
   logic                                         ecmd_any;
   job_e                                         ecmd_job;
   logic         [      PQ_W-1:0]                ecmd_pick;
+  logic         [      PQ_W-1:0]                ecmd_base;
+  logic         [ADM_SIZE_W-1:0]                ecmd_asqs;
+  logic         [ADM_SIZE_W-1:0]                ecmd_acqs;
   logic                                         ecmd_valid_r;
   fw_op_e                                       ecmd_op_r;
   logic         [      FN_W-1:0]                ecmd_fn_r;
@@ -235,8 +245,15 @@ module sqs_vqm_fn
 
   // admin contexts
   logic         [    NUM_VF-1:0]                actx_req;
+  logic         [    NUM_VF-1:0]                actx_mask_r;
+  logic         [    NUM_VF-1:0]                actx_mask_nxt;
   logic         [    NUM_VF-1:0]                actx_grant;
   logic         [      VF_W-1:0]                actx_idx;
+  logic         [      PQ_W-1:0]                actx_base;
+  logic         [    ADDR_W-1:0]                actx_asq;
+  logic         [ADM_SIZE_W-1:0]                actx_asqs;
+  logic         [    ADDR_W-1:0]                actx_acq;
+  logic         [ADM_SIZE_W-1:0]                actx_acqs;
   logic                                         actx_any;
   logic                                         actx_free;
   logic                                         actx_load;
@@ -296,6 +313,47 @@ module sqs_vqm_fn
     return wide;
   endfunction
 
+  // set where any lower bit is set, in log depth
+  function automatic logic [NUM_VF-1:0] below_any(logic [NUM_VF-1:0] bits);
+    logic [NUM_VF-1:0] below;
+    below = '0;
+    for (int vf = 1; vf < NUM_VF; vf++) begin
+      below[vf] = bits[vf-1];
+    end
+    for (int shift = 1; shift < NUM_VF; shift *= 2) begin
+      below |= below << shift;
+    end
+    return below;
+  endfunction
+
+  // Lowest request above the last winner, else the lowest request. The
+  // masked and plain requests share one prefix, so no select fans out to
+  // every vf.
+  function automatic logic [NUM_VF-1:0] rr_grant(logic [NUM_VF-1:0] req, logic [NUM_VF-1:0] mask);
+    logic [2*NUM_VF-1:0] both;
+    logic [2*NUM_VF-1:0] below;
+    both  = {req, req & mask};
+    below = '0;
+    for (int idx = 1; idx < 2 * NUM_VF; idx++) begin
+      below[idx] = both[idx-1];
+    end
+    for (int shift = 1; shift < 2 * NUM_VF; shift *= 2) begin
+      below |= below << shift;
+    end
+    both &= ~below;
+    return both[NUM_VF-1:0] | both[2*NUM_VF-1:NUM_VF];
+  endfunction
+
+  // index of a one-hot vector
+  function automatic logic [VF_W-1:0] onehot_idx(logic [NUM_VF-1:0] onehot);
+    logic [VF_W-1:0] idx;
+    idx = '0;
+    for (int vf = 0; vf < NUM_VF; vf++) begin
+      idx |= onehot[vf] ? VF_W'(unsigned'(vf)) : '0;
+    end
+    return idx;
+  endfunction
+
   // function number of a vf index
   function automatic logic [FN_W-1:0] vf_fn(logic [VF_W-1:0] vf);
     logic [FN_W-1:0] fn;
@@ -326,19 +384,19 @@ module sqs_vqm_fn
 
   // controller of sqs_eru leaving service takes every vf offline
   assign ctrl_ready = i_ctrl_state == CST_READY;
-  assign all_off_now = (ctrl_prev_r == CST_READY || ctrl_prev_r == CST_SHN_WAIT
-      || ctrl_prev_r == CST_SHN_DONE) && (i_ctrl_state == CST_RESETTING
+  assign all_off_now = ctrl_served_r && (i_ctrl_state == CST_RESETTING
       || i_ctrl_state == CST_FATAL);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ctrl_prev_r   <= CST_DISABLED;
+      ctrl_served_r <= 1'b0;
       all_offline_r <= 1'b0;
       flr_prev_r    <= '0;
     end else begin
-      ctrl_prev_r   <= i_ctrl_state;
+      ctrl_served_r <= i_ctrl_state == CST_READY || i_ctrl_state == CST_SHN_WAIT
+          || i_ctrl_state == CST_SHN_DONE;
       all_offline_r <= all_off_now;
-      flr_prev_r    <= flr_sync;
+      flr_prev_r <= flr_sync;
     end
   end
 
@@ -412,6 +470,9 @@ module sqs_vqm_fn
     logic               apply;
     logic               actx_taken;
     logic               changed;
+    logic               step;
+    logic               wait_step;
+    logic               late_step;
     logic               finish;
     logic               clear_hit;
     logic               borrow;
@@ -421,21 +482,34 @@ module sqs_vqm_fn
     logic               delete_job;
     reset_cause_e       trig;
     reset_cause_e       cause_now;
+`ifndef SYNTHESIS
+    logic changed_ref;
+    logic stale_ref;
+`endif
 
-    assign offline    = !vf_online[vf] || all_off_now;
-    assign cc_en      = i_vf_cc_en[vf];
-    assign cc_shn     = i_vf_cc_shn[vf];
-    assign flr_rise   = flr_sync[vf] && !flr_prev_r[vf];
-    assign edone_hit  = i_edone_valid && i_edone_fn == FN_W'(vf + 1);
-    assign apply      = res_valid && res_vf == VF_W'(vf) && !stale_r[vf];
+    assign offline = !vf_online[vf] || all_off_now;
+    assign cc_en = i_vf_cc_en[vf];
+    assign cc_shn = i_vf_cc_shn[vf];
+    assign flr_rise = flr_sync[vf] && !flr_prev_r[vf];
+    assign edone_hit = i_edone_valid && i_edone_fn == FN_W'(vf + 1);
+    assign apply = res_valid && res_vf == VF_W'(vf) && !stale_r[vf];
     assign actx_taken = actx_fire && actx_fn_r == FN_W'(vf + 1);
 
     // A command found by a look waits for its turn at the engine port, its
     // queue kept in the cursor, so that the turn passes only with a command.
     assign create_job = job_r[vf] == JOB_CREATE_CQ || job_r[vf] == JOB_CREATE_SQ;
     assign delete_job = job_r[vf] == JOB_DELETE_SQ || job_r[vf] == JOB_DELETE_CQ;
-    assign pick[vf]   = want_r[vf] ? cursor_r[vf][PQ_W-1:0] : res_pick;
-    assign offer[vf]  = want_r[vf] || (apply && (create_job || (delete_job && res_pick_valid)));
+    assign pick[vf] = want_r[vf] ? cursor_r[vf][PQ_W-1:0] : res_pick;
+    assign pick_after[vf] = want_r[vf] ? pq_wide(cursor_r[vf][PQ_W-1:0]) + 1'b1 : res_pick_after;
+    assign offer[vf] = want_r[vf] || (apply && (create_job || (delete_job && res_pick_valid)));
+
+    // A create is offered only while enabling and a delete only in a teardown,
+    // so only a trigger during a create or the queue clear withdraws an offer.
+    assign withdraw[vf] = i_q_clear
+        || (create_job && (flr_rise || !cc_en || fatal_hit_r[vf] || offline));
+    assign load[vf] = offer[vf] && ecmd_free && ecmd_grant[vf] && !withdraw[vf];
+    assign eng_out_up[vf] = eng_out_r[vf] + 1'b1;
+    assign eng_out_down[vf] = eng_out_r[vf] - 1'b1;
 
     // triggers this cycle, by rank
     always_comb begin
@@ -456,21 +530,65 @@ module sqs_vqm_fn
         default: trig = RC_NONE;
       endcase
       cause_now = (cause_rank(trig) > cause_rank(cause_r[vf])) ? trig : cause_r[vf];
+
+      // queue clear ends every reset under way
+      clear_hit = i_q_clear && (trig != RC_NONE || state_r[vf] == FN_RESETTING
+          || state_r[vf] == FN_ENABLING || state_r[vf] == FN_READY
+          || state_r[vf] == FN_SHN_WAIT || state_r[vf] == FN_SHN_DONE);
       fatal_now[vf] = fatal_hit_r[vf] && (state_r[vf] == FN_ENABLING || state_r[vf] == FN_READY
           || state_r[vf] == FN_SHN_WAIT || state_r[vf] == FN_RESETTING);
     end
 
+    // Every step of the state machine changes the state or the job, and so
+    // does the queue clear. A change is therefore told by the steps that fire
+    // instead of by comparing the next state and job with the present ones.
     always_comb begin
-      state_nxt[vf]      = state_r[vf];
-      job_nxt[vf]        = job_r[vf];
-      cause_nxt[vf]      = cause_r[vf];
-      cursor_nxt[vf]     = cursor_r[vf];
-      timer_nxt[vf]      = timer_r[vf];
-      timer_zero_nxt[vf] = timer_zero_r[vf];
-      borrow             = 1'b0;
-      finish             = 1'b0;
-      empty_set          = 1'b0;
-      load[vf]           = 1'b0;
+      step = 1'b0;
+      case (state_r[vf])
+        FN_RESETTING: begin
+          step = (job_r[vf] == JOB_SETTLE || job_r[vf] == JOB_QUICK) && vf_fw_idle[vf]
+              && settled[vf];
+        end
+        FN_DISABLED: step = cc_en && settled[vf];
+        FN_ENABLING: begin
+          case (job_r[vf])
+            JOB_WAIT_CQ: step = edone_hit && i_edone_op == OP_CREATE_CQ;
+            JOB_WAIT_SQ: step = edone_hit && i_edone_op == OP_CREATE_SQ;
+            JOB_CONTEXT: step = actx_free && actx_grant[vf];
+            JOB_OFFER:   step = actx_taken;
+            default:     step = 1'b0;
+          endcase
+        end
+        FN_READY:    step = cc_shn == SHN_NORMAL;
+        FN_SHN_WAIT: step = &timer_zero_r[vf];
+        FN_FLR_DONE: step = !flr_sync[vf];
+        default:     step = 1'b0;
+      endcase
+      changed = step || (state_r[vf] != FN_RESETTING && trig != RC_NONE) || clear_hit;
+
+      // steps behind the look and the waits on the range
+      case (job_r[vf])
+        JOB_DELETE_SQ: wait_step = !offer[vf] && !range_sq_any[vf];
+        JOB_DELETE_CQ: wait_step = !offer[vf] && !range_cq_any[vf];
+        JOB_DRAIN: begin
+          wait_step = (!range_sq_any[vf] && range_drained[vf] && !range_busy_any[vf])
+              || (range_sq_any[vf] && range_settled[vf]);
+        end
+        JOB_GONE: wait_step = !range_cq_any[vf] || range_settled[vf];
+        default: wait_step = 1'b0;
+      endcase
+      late_step = (apply && delete_job && !res_pick_valid)
+          || (job_r[vf] == JOB_SHN && range_drained[vf] && !range_busy_any[vf])
+          || (load[vf] && create_job) || (wait_step && !i_q_clear);
+    end
+
+    always_comb begin
+      state_nxt[vf]  = state_r[vf];
+      job_nxt[vf]    = job_r[vf];
+      cause_nxt[vf]  = cause_r[vf];
+      cursor_nxt[vf] = cursor_r[vf];
+      finish         = 1'b0;
+      empty_set      = 1'b0;
 
       // triggers and waits that need no look at the range
       if (state_r[vf] == FN_RESETTING) begin
@@ -516,8 +634,10 @@ module sqs_vqm_fn
                   end
                 end
               end
+              // a grant implies a request, which keeps the wide load enable
+              // off this path
               JOB_CONTEXT: begin
-                if (actx_load && actx_grant[vf]) begin
+                if (actx_free && actx_grant[vf]) begin
                   job_nxt[vf] = JOB_OFFER;
                 end
               end
@@ -535,28 +655,15 @@ module sqs_vqm_fn
           FN_READY: begin
             if (cc_shn == SHN_NORMAL) begin
               state_nxt[vf] = FN_SHN_WAIT;
-              job_nxt[vf] = JOB_SHN;
-              timer_nxt[vf] = i_shn_timeout;
-              timer_zero_nxt[vf] = timeout_zero;
+              job_nxt[vf]   = JOB_SHN;
             end
           end
 
-          // A byte of the timer counts down once every lower byte is 0,
-          // which the flags tell, so no borrow runs past one byte.
           FN_SHN_WAIT: begin
             if (&timer_zero_r[vf]) begin
               state_nxt[vf] = FN_RESETTING;
               cause_nxt[vf] = RC_SHN;
               job_nxt[vf]   = JOB_SETTLE;
-            end else begin
-              borrow = 1'b1;
-              for (int part = 0; part < NUM_PART; part++) begin
-                if (borrow) begin
-                  timer_nxt[vf][part*PART_W+:PART_W] = timer_r[vf][part*PART_W+:PART_W] - 1'b1;
-                  timer_zero_nxt[vf][part] = timer_r[vf][part*PART_W+:PART_W] == PART_W'(1);
-                end
-                borrow = borrow && timer_zero_r[vf][part];
-              end
             end
           end
 
@@ -571,10 +678,6 @@ module sqs_vqm_fn
         endcase
       end
 
-      // queue clear ends every reset under way
-      clear_hit = i_q_clear && (trig != RC_NONE || state_r[vf] == FN_RESETTING
-          || state_r[vf] == FN_ENABLING || state_r[vf] == FN_READY
-          || state_r[vf] == FN_SHN_WAIT || state_r[vf] == FN_SHN_DONE);
       if (clear_hit) begin
         state_nxt[vf] = (cause_now == RC_FLR) ? FN_FLR_DONE : cc_en ? FN_FAILED : FN_DISABLED;
         job_nxt[vf]   = JOB_IDLE;
@@ -582,7 +685,9 @@ module sqs_vqm_fn
         finish        = 1'b0;
       end
 
-      changed = state_nxt[vf] != state_r[vf] || job_nxt[vf] != job_r[vf] || finish;
+`ifndef SYNTHESIS
+      changed_ref = state_nxt[vf] != state_r[vf] || job_nxt[vf] != job_r[vf] || finish;
+`endif
 
       // look at the range
       if (apply && !changed) begin
@@ -655,13 +760,12 @@ module sqs_vqm_fn
       end
 
       // command in turn
-      load[vf] = offer[vf] && ecmd_free && ecmd_grant[vf] && !changed;
-      want_nxt[vf] = offer[vf] && !load[vf] && !changed;
+      want_nxt[vf] = offer[vf] && !load[vf] && !withdraw[vf];
       if (load[vf]) begin
         case (job_r[vf])
           JOB_CREATE_CQ: job_nxt[vf] = JOB_WAIT_CQ;
           JOB_CREATE_SQ: job_nxt[vf] = JOB_WAIT_SQ;
-          default:       cursor_nxt[vf] = pq_wide(pick[vf]) + 1'b1;
+          default:       cursor_nxt[vf] = pick_after[vf];
         endcase
       end else if (want_nxt[vf] && delete_job) begin
         cursor_nxt[vf] = pq_wide(pick[vf]);
@@ -680,8 +784,16 @@ module sqs_vqm_fn
           && (fatal_seen_r[vf] || fatal_now[vf]);
       fatal_seen_nxt[vf] = state_nxt[vf] == FN_RESETTING && (fatal_seen_r[vf] || fatal_now[vf]);
 
-      eng_out_nxt[vf] = eng_out_r[vf] + ENG_OUT_W'(load[vf]) - ENG_OUT_W'(edone_hit);
-      stale_nxt[vf] = changed || job_nxt[vf] != job_r[vf] || (stale_r[vf] && !scan_sel[vf]);
+      eng_out_nxt[vf] = eng_out_r[vf];
+      if (load[vf] && !edone_hit) begin
+        eng_out_nxt[vf] = eng_out_up[vf];
+      end else if (!load[vf] && edone_hit) begin
+        eng_out_nxt[vf] = eng_out_down[vf];
+      end
+      stale_nxt[vf] = changed || late_step || (stale_r[vf] && !scan_sel[vf]);
+`ifndef SYNTHESIS
+      stale_ref = changed_ref || job_nxt[vf] != job_r[vf] || (stale_r[vf] && !scan_sel[vf]);
+`endif
 
       // A vf takes part in the turn for the whole of a create or a walk, also
       // while a look still searches for its next queue, so that the turn waits
@@ -694,6 +806,30 @@ module sqs_vqm_fn
           || state_nxt[vf] == FN_FAILED || state_nxt[vf] == FN_FLR_DONE);
       empty_nxt[vf] = quiet_cand && (empty_r[vf] || empty_set);
       quiet_nxt[vf] = empty_nxt[vf] && vf_fw_idle[vf] && eng_out_nxt[vf] == '0;
+    end
+
+    // The timer is read in SHN_WAIT alone, which is entered from READY only.
+    // It therefore loads in every READY cycle and counts whatever the triggers
+    // do, which keeps the triggers off its path.
+    always_comb begin
+      timer_nxt[vf]      = timer_r[vf];
+      timer_zero_nxt[vf] = timer_zero_r[vf];
+      borrow             = 1'b0;
+      if (state_r[vf] == FN_READY) begin
+        timer_nxt[vf]      = i_shn_timeout;
+        timer_zero_nxt[vf] = timeout_zero;
+      end else if (state_r[vf] == FN_SHN_WAIT && !(&timer_zero_r[vf])) begin
+        // A byte of the timer counts down once every lower byte is 0,
+        // which the flags tell, so no borrow runs past one byte.
+        borrow = 1'b1;
+        for (int part = 0; part < NUM_PART; part++) begin
+          if (borrow) begin
+            timer_nxt[vf][part*PART_W+:PART_W] = timer_r[vf][part*PART_W+:PART_W] - 1'b1;
+            timer_zero_nxt[vf][part] = timer_r[vf][part*PART_W+:PART_W] == PART_W'(1);
+          end
+          borrow = borrow && timer_zero_r[vf][part];
+        end
+      end
     end
 
     // a look is asked for while the job needs one
@@ -775,20 +911,38 @@ module sqs_vqm_fn
   assign ecmd_free = !ecmd_valid_r || i_ecmd_ready;
   assign ecmd_load = |load;
 
-  sqs_rr_arb #(
-      .N(NUM_VF)
-  ) u_ecmd_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (turn_r),
-      .i_advance  (ecmd_load),
-      .o_grant    (ecmd_grant),
-      .o_grant_idx(ecmd_idx),
-      .o_any      (ecmd_any)
-  );
+  // own round robin, the next mask a prefix OR of the grant
+  assign ecmd_grant = rr_grant(turn_r, ecmd_mask_r);
+  assign ecmd_mask_nxt = below_any(ecmd_grant);
+  assign ecmd_idx = onehot_idx(ecmd_grant);
+  assign ecmd_any = |turn_r;
 
-  assign ecmd_job  = job_r[ecmd_idx];
-  assign ecmd_pick = pick[ecmd_idx];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecmd_mask_r <= '1;
+    end else if (ecmd_load) begin
+      ecmd_mask_r <= ecmd_mask_nxt;
+    end
+  end
+
+  // The fields of the granted vf are selected by the one-hot grant, so no
+  // index fans out to every field of every vf.
+  always_comb begin
+    logic [3:0] job_bits;
+    job_bits  = '0;
+    ecmd_pick = '0;
+    ecmd_base = '0;
+    ecmd_asqs = '0;
+    ecmd_acqs = '0;
+    for (int vf = 0; vf < NUM_VF; vf++) begin
+      job_bits |= ecmd_grant[vf] ? job_r[vf] : '0;
+      ecmd_pick |= ecmd_grant[vf] ? pick[vf] : '0;
+      ecmd_base |= ecmd_grant[vf] ? vf_base[vf] : '0;
+      ecmd_asqs |= ecmd_grant[vf] ? i_vf_asqs[vf] : '0;
+      ecmd_acqs |= ecmd_grant[vf] ? i_vf_acqs[vf] : '0;
+    end
+    ecmd_job = job_e'(job_bits);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -803,17 +957,17 @@ module sqs_vqm_fn
   always_ff @(posedge i_clk) begin
     if (ecmd_load) begin
       ecmd_fn_r <= vf_fn(ecmd_idx);
-      ecmd_cq_r <= vf_base[ecmd_idx];
+      ecmd_cq_r <= ecmd_base;
       case (ecmd_job)
         JOB_CREATE_CQ: begin
           ecmd_op_r   <= OP_CREATE_CQ;
-          ecmd_pq_r   <= vf_base[ecmd_idx];
-          ecmd_size_r <= QSIZE_W'(i_vf_acqs[ecmd_idx]);
+          ecmd_pq_r   <= ecmd_base;
+          ecmd_size_r <= QSIZE_W'(ecmd_acqs);
         end
         JOB_CREATE_SQ: begin
           ecmd_op_r   <= OP_CREATE_SQ;
-          ecmd_pq_r   <= vf_base[ecmd_idx];
-          ecmd_size_r <= QSIZE_W'(i_vf_asqs[ecmd_idx]);
+          ecmd_pq_r   <= ecmd_base;
+          ecmd_size_r <= QSIZE_W'(ecmd_asqs);
         end
         JOB_DELETE_SQ: begin
           ecmd_op_r   <= OP_DELETE_SQ;
@@ -834,17 +988,33 @@ module sqs_vqm_fn
   assign actx_fire = actx_valid_r && i_actx_ready;
   assign actx_load = actx_free && actx_any;
 
-  sqs_rr_arb #(
-      .N(NUM_VF)
-  ) u_actx_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (actx_req),
-      .i_advance  (actx_free),
-      .o_grant    (actx_grant),
-      .o_grant_idx(actx_idx),
-      .o_any      (actx_any)
-  );
+  assign actx_grant = rr_grant(actx_req, actx_mask_r);
+  assign actx_mask_nxt = below_any(actx_grant);
+  assign actx_idx = onehot_idx(actx_grant);
+
+  always_comb begin
+    actx_base = '0;
+    actx_asq  = '0;
+    actx_asqs = '0;
+    actx_acq  = '0;
+    actx_acqs = '0;
+    for (int vf = 0; vf < NUM_VF; vf++) begin
+      actx_base |= actx_grant[vf] ? vf_base[vf] : '0;
+      actx_asq |= actx_grant[vf] ? i_vf_asq[vf] : '0;
+      actx_asqs |= actx_grant[vf] ? i_vf_asqs[vf] : '0;
+      actx_acq |= actx_grant[vf] ? i_vf_acq[vf] : '0;
+      actx_acqs |= actx_grant[vf] ? i_vf_acqs[vf] : '0;
+    end
+  end
+  assign actx_any = |actx_req;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      actx_mask_r <= '1;
+    end else if (actx_load) begin
+      actx_mask_r <= actx_mask_nxt;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -859,13 +1029,15 @@ module sqs_vqm_fn
   always_ff @(posedge i_clk) begin
     if (actx_load) begin
       actx_fn_r      <= vf_fn(actx_idx);
-      actx_pq_r      <= vf_base[actx_idx];
-      actx_sq_base_r <= i_vf_asq[actx_idx];
-      actx_sq_size_r <= i_vf_asqs[actx_idx];
-      actx_cq_base_r <= i_vf_acq[actx_idx];
-      actx_cq_size_r <= i_vf_acqs[actx_idx];
+      actx_pq_r      <= actx_base;
+      actx_sq_base_r <= actx_asq;
+      actx_sq_size_r <= actx_asqs;
+      actx_cq_base_r <= actx_acq;
+      actx_cq_size_r <= actx_acqs;
     end
   end
+
+  assign res_pick_after = pq_wide(res_pick) + 1'b1;
 
   always_comb begin
     for (int part = 0; part < NUM_PART; part++) begin
@@ -959,6 +1131,14 @@ module sqs_vqm_fn
   a_ecmd_in_turn :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ecmd_load |-> ecmd_any && load == ecmd_grant);
+  a_ecmd_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      ecmd_grant
+  ) && (ecmd_grant & ~turn_r) == '0 && ecmd_any == (ecmd_grant != '0));
+  a_actx_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      actx_grant
+  ) && (actx_grant & ~actx_req) == '0 && actx_any == (actx_grant != '0));
   a_pulses_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_all_offline |=> !o_all_offline);
 
@@ -994,6 +1174,12 @@ module sqs_vqm_fn
     a_engine_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_edone_valid && i_edone_fn == FN_W'(vf + 1) |-> eng_out_r[vf] != '0);
+    a_change_of_steps :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_vf[vf].changed == g_vf[vf].changed_ref && stale_nxt[vf] == g_vf[vf].stale_ref);
+    a_withdraw_of_change :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        offer[vf] |-> withdraw[vf] == g_vf[vf].changed_ref);
     a_engine_count_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&eng_out_r[vf]));
   end

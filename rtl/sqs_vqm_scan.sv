@@ -49,6 +49,8 @@ module sqs_vqm_scan
   logic [  NUM_VF-1:0] busy_r;
   logic [  NUM_VF-1:0] busy_nxt;
   logic [  NUM_VF-1:0] req;
+  logic [  NUM_VF-1:0] mask_turn_r;
+  logic [  NUM_VF-1:0] open_grant;
   logic [  NUM_VF-1:0] grant;
   logic [    VF_W-1:0] grant_idx;
   logic                grant_any;
@@ -88,20 +90,56 @@ module sqs_vqm_scan
   logic                res_busy_any_r;
   logic                res_drained_r;
 
-  // one look per vf at a time
-  assign req = i_req & ~busy_r & {NUM_VF{!i_kill}};
+  // set where any lower bit is set, in log depth
+  function automatic logic [NUM_VF-1:0] below_any(logic [NUM_VF-1:0] bits);
+    logic [NUM_VF-1:0] lower;
+    lower = '0;
+    for (int vf = 1; vf < NUM_VF; vf++) begin
+      lower[vf] = bits[vf-1];
+    end
+    for (int shift = 1; shift < NUM_VF; shift *= 2) begin
+      lower |= lower << shift;
+    end
+    return lower;
+  endfunction
 
-  sqs_rr_arb #(
-      .N(NUM_VF)
-  ) u_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (req),
-      .i_advance  (1'b1),
-      .o_grant    (grant),
-      .o_grant_idx(grant_idx),
-      .o_any      (grant_any)
-  );
+  // lowest request above the last winner, else the lowest request
+  function automatic logic [NUM_VF-1:0] rr_grant(logic [NUM_VF-1:0] bits, logic [NUM_VF-1:0] mask);
+    logic [2*NUM_VF-1:0] both;
+    logic [2*NUM_VF-1:0] lower;
+    both  = {bits, bits & mask};
+    lower = '0;
+    for (int idx = 1; idx < 2 * NUM_VF; idx++) begin
+      lower[idx] = both[idx-1];
+    end
+    for (int shift = 1; shift < 2 * NUM_VF; shift *= 2) begin
+      lower |= lower << shift;
+    end
+    both &= ~lower;
+    return both[NUM_VF-1:0] | both[2*NUM_VF-1:NUM_VF];
+  endfunction
+
+  // One look per vf at a time, round robin. The kill is applied to the grant
+  // alone because it comes late, and the turn moves on only with a grant.
+  assign req = i_req & ~busy_r;
+  assign open_grant = rr_grant(req, mask_turn_r);
+  assign grant = open_grant & {NUM_VF{!i_kill}};
+  assign grant_any = |req && !i_kill;
+
+  always_comb begin
+    grant_idx = '0;
+    for (int vf = 0; vf < NUM_VF; vf++) begin
+      grant_idx |= grant[vf] ? VF_W'(unsigned'(vf)) : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mask_turn_r <= '1;
+    end else if (grant_any) begin
+      mask_turn_r <= below_any(open_grant);
+    end
+  end
 
   always_comb begin
     busy_nxt = busy_r | grant;
@@ -305,6 +343,10 @@ module sqs_vqm_scan
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r[1] |-> vf_flags == $past(
       range_flags, 2
   ));
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      grant
+  ) && (grant & ~i_req) == '0 && grant_any == (grant != '0));
   a_sel_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_valid_r |-> $onehot(sel_r));
   a_one_look_per_vf :
