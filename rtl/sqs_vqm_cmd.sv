@@ -196,7 +196,9 @@ module sqs_vqm_cmd
   logic                                             tkt_any_free;
   logic       [          HTICKET_W-1:0]             tkt_free;
   tkt_t                                             done_entry;
-  logic                                             done_applied;
+  fw_op_e                                           table_op;
+  logic       [               PQ_W-1:0]             table_pq;
+  logic                                             table_applied;
 
   // dones
   logic                                             hdone_ready_r;
@@ -221,6 +223,9 @@ module sqs_vqm_cmd
   // firmware commands of each function past the checks
   logic       [             NUM_FN-1:0][PEND_W-1:0] pend_r;
   logic       [             NUM_FN-1:0][PEND_W-1:0] pend_nxt;
+  logic       [             NUM_FN-1:0]             pend_up;
+  logic       [             NUM_FN-1:0]             pend_down;
+  logic       [             NUM_FN-1:0]             fw_idle_nxt;
   logic       [             NUM_FN-1:0]             fw_idle_r;
 
   sqs_fifo #(
@@ -442,7 +447,12 @@ module sqs_vqm_cmd
   assign done_ticket = local_r ? local_ticket_r : i_hdone_ticket;
   assign done_result = local_r ? RES_FLUSHED : i_hdone_result;
   assign done_entry = tkt_r[done_ticket];
-  assign done_applied = tkt_applied_r[done_ticket];
+
+  // A local done is FLUSHED and leaves the table alone, so the table reads
+  // its entry by the ticket of sqs_eru alone and skips the local select.
+  assign table_op = tkt_r[i_hdone_ticket].op;
+  assign table_pq = tkt_r[i_hdone_ticket].pq;
+  assign table_applied = tkt_applied_r[i_hdone_ticket];
   assign fw_done_fire = hdone_fire && !done_entry.engine;
 
   always_comb begin
@@ -527,13 +537,29 @@ module sqs_vqm_cmd
   // firmware commands of each function between the checks and their done
   always_comb begin
     for (int fn = 0; fn < NUM_FN; fn++) begin
-      pend_nxt[fn] = pend_r[fn];
-      if (chk_move && chk_pass && chk_r.fn == FN_ARG_W'(fn)) begin
+      pend_up[fn]   = chk_move && chk_pass && chk_r.fn == FN_ARG_W'(fn);
+      pend_down[fn] = fw_done_fire && done_entry.fn == FN_ARG_W'(fn);
+      pend_nxt[fn]  = pend_r[fn];
+      if (pend_up[fn]) begin
         pend_nxt[fn] = pend_nxt[fn] + 1'b1;
       end
-      if (fw_done_fire && done_entry.fn == FN_ARG_W'(fn)) begin
+      if (pend_down[fn]) begin
         pend_nxt[fn] = pend_nxt[fn] - 1'b1;
       end
+    end
+  end
+
+  // Idle is read off the count as it stands, so that the step of this cycle
+  // only picks among the compares and never waits for the sum.
+  always_comb begin
+    for (int fn = 0; fn < NUM_FN; fn++) begin
+      case ({
+        pend_up[fn], pend_down[fn]
+      })
+        2'b10:   fw_idle_nxt[fn] = pend_r[fn] == '1;
+        2'b01:   fw_idle_nxt[fn] = pend_r[fn] == PEND_W'(1);
+        default: fw_idle_nxt[fn] = pend_r[fn] == '0;
+      endcase
     end
   end
 
@@ -542,10 +568,8 @@ module sqs_vqm_cmd
       pend_r    <= '0;
       fw_idle_r <= '1;
     end else begin
-      pend_r <= pend_nxt;
-      for (int fn = 0; fn < NUM_FN; fn++) begin
-        fw_idle_r[fn] <= pend_nxt[fn] == '0;
-      end
+      pend_r    <= pend_nxt;
+      fw_idle_r <= fw_idle_nxt;
     end
   end
 
@@ -559,9 +583,9 @@ module sqs_vqm_cmd
       .i_cmd_size       (hcmd_r.size),
       .o_cmd_applied    (cmd_applied),
       .i_done_fire      (hdone_fire),
-      .i_done_applied   (done_applied),
-      .i_done_op        (done_entry.op),
-      .i_done_pq        (done_entry.pq),
+      .i_done_applied   (table_applied),
+      .i_done_op        (table_op),
+      .i_done_pq        (table_pq),
       .i_done_result    (done_result),
       .i_ctrl_state     (i_ctrl_state),
       .i_q_clear        (i_q_clear),

@@ -61,6 +61,76 @@ module sqs_vqm_qtbl
     output logic [  PQ_W-1:0]              o_cq_create_pq
 );
 
+  typedef struct packed {
+    logic               live;
+    logic               del;
+    logic               dying;
+    logic [QSIZE_W-1:0] size;
+    logic [PQ_W-1:0]    cq;
+  } sq_entry_t;
+
+  typedef struct packed {
+    logic               live;
+    logic               dying;
+    logic [QSIZE_W-1:0] size;
+  } cq_entry_t;
+
+  // one SQ entry after a done and a command on its queue, in the order of
+  // the table update
+  function automatic sq_entry_t sq_step(sq_entry_t entry, logic gone, logic cmd, fw_op_e op,
+                                        logic [QSIZE_W-1:0] size, logic [PQ_W-1:0] cq);
+    sq_entry_t next;
+    logic      live;
+    next = entry;
+    live = entry.live && !gone;
+    if (gone) begin
+      next.live  = 1'b0;
+      next.del   = 1'b0;
+      next.dying = 1'b0;
+    end
+    if (cmd && op == OP_CREATE_SQ && !live) begin
+      next.live  = 1'b1;
+      next.del   = 1'b0;
+      next.dying = 1'b0;
+      next.size  = size;
+      next.cq    = cq;
+    end
+    if (cmd && op == OP_DELETE_SQ && live && !entry.del) begin
+      next.del   = 1'b1;
+      next.dying = 1'b1;
+    end
+    return next;
+  endfunction
+
+  function automatic cq_entry_t cq_step(cq_entry_t entry, logic gone, logic back, logic cmd,
+                                        fw_op_e op, logic [QSIZE_W-1:0] size);
+    cq_entry_t next;
+    logic      live;
+    logic      dying;
+    next  = entry;
+    live  = entry.live && !gone;
+    dying = entry.dying && !back;
+    if (gone || back) begin
+      next.dying = 1'b0;
+    end
+    if (gone) begin
+      next.live = 1'b0;
+    end
+    if (cmd && op == OP_CREATE_CQ && !live) begin
+      next.live  = 1'b1;
+      next.dying = 1'b0;
+      next.size  = size;
+    end
+    if (cmd && op == OP_DELETE_CQ && live && !dying) begin
+      next.dying = 1'b1;
+    end
+    // a CQ that is not live reads as size 0, so it gives no credits
+    if (!next.live) begin
+      next.size = '0;
+    end
+    return next;
+  endfunction
+
   logic        [NUM_PQ-1:0]              sq_live_r;
   logic        [NUM_PQ-1:0]              sq_live_nxt;
   logic        [NUM_PQ-1:0]              sq_del_r;
@@ -106,6 +176,25 @@ module sqs_vqm_qtbl
   logic                                  done_del_sq;
   logic                                  done_dying_cq;
   logic                                  cmd_applied;
+
+  // per queue
+  logic        [NUM_PQ-1:0]              done_pq_hot;
+  logic        [NUM_PQ-1:0]              cmd_pq_hot;
+  logic        [NUM_PQ-1:0]              evt_qid_hot;
+  logic        [NUM_PQ-1:0]              sq_gone_at;
+  logic        [NUM_PQ-1:0]              cq_gone_at;
+  logic        [NUM_PQ-1:0]              cq_back_at;
+  logic        [NUM_PQ-1:0]              cmd_at;
+  logic        [NUM_PQ-1:0]              fault_at;
+  sq_entry_t   [NUM_PQ-1:0]              sq_entry;
+  sq_entry_t   [NUM_PQ-1:0]              sq_kept;
+  sq_entry_t   [NUM_PQ-1:0]              sq_lost;
+  sq_entry_t   [NUM_PQ-1:0]              sq_step_nxt;
+  cq_entry_t   [NUM_PQ-1:0]              cq_entry;
+  cq_entry_t   [NUM_PQ-1:0]              cq_kept;
+  cq_entry_t   [NUM_PQ-1:0]              cq_lost;
+  cq_entry_t   [NUM_PQ-1:0]              cq_back;
+  cq_entry_t   [NUM_PQ-1:0]              cq_step_nxt;
 
   assign adm_up = ctrl_prev_r == CST_ENABLING && i_ctrl_state == CST_READY;
   assign adm_on = i_ctrl_state == CST_READY || i_ctrl_state == CST_SHN_WAIT
@@ -156,16 +245,48 @@ module sqs_vqm_qtbl
     end
   end
 
+  // Each queue works out its entry for either outcome of the done, which
+  // needs only registered state and the command, and the done then picks one.
+  // The command reads its own queue's entry there, the same one that
+  // cmd_applied reads.
+  always_comb begin
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      done_pq_hot[pq] = i_done_pq == PQ_W'(pq);
+      cmd_pq_hot[pq]  = i_cmd_pq == PQ_W'(pq);
+      evt_qid_hot[pq] = i_evt_qid == PQ_W'(pq);
+    end
+    sq_gone_at = {NUM_PQ{done_sq_gone}} & done_pq_hot;
+    cq_gone_at = {NUM_PQ{done_cq_gone}} & done_pq_hot;
+    cq_back_at = {NUM_PQ{done_cq_back}} & done_pq_hot;
+    cmd_at     = {NUM_PQ{i_cmd_fire && !in_reset}} & cmd_pq_hot;
+    fault_at   = {NUM_PQ{evt_fault}} & evt_qid_hot;
+  end
+
+  always_comb begin
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      sq_entry[pq] = '{
+          live: sq_live_r[pq],
+          del: sq_del_r[pq],
+          dying: sq_dying_r[pq],
+          size: sq_size_r[pq],
+          cq: sq_cq_r[pq]
+      };
+      cq_entry[pq] = '{live: cq_live_r[pq], dying: cq_dying_r[pq], size: cq_size_r[pq]};
+      sq_kept[pq] = sq_step(sq_entry[pq], 1'b0, cmd_at[pq], i_cmd_op, i_cmd_size, i_cmd_cq);
+      sq_lost[pq] = sq_step(sq_entry[pq], 1'b1, cmd_at[pq], i_cmd_op, i_cmd_size, i_cmd_cq);
+      cq_kept[pq] = cq_step(cq_entry[pq], 1'b0, 1'b0, cmd_at[pq], i_cmd_op, i_cmd_size);
+      cq_lost[pq] = cq_step(cq_entry[pq], 1'b1, 1'b0, cmd_at[pq], i_cmd_op, i_cmd_size);
+      cq_back[pq] = cq_step(cq_entry[pq], 1'b0, 1'b1, cmd_at[pq], i_cmd_op, i_cmd_size);
+      sq_step_nxt[pq] = sq_gone_at[pq] ? sq_lost[pq] : sq_kept[pq];
+      if (fault_at[pq] && sq_step_nxt[pq].live) begin
+        sq_step_nxt[pq].dying = 1'b1;
+      end
+      cq_step_nxt[pq] = cq_gone_at[pq] ? cq_lost[pq] : cq_back_at[pq] ? cq_back[pq] : cq_kept[pq];
+    end
+  end
+
   // table update
   always_comb begin
-    sq_live_nxt      = sq_live_r;
-    sq_del_nxt       = sq_del_r;
-    sq_dying_nxt     = sq_dying_r;
-    sq_size_nxt      = sq_size_r;
-    sq_cq_nxt        = sq_cq_r;
-    cq_live_nxt      = cq_live_r;
-    cq_dying_nxt     = cq_dying_r;
-    cq_size_nxt      = cq_size_r;
     sq_create_nxt    = 1'b0;
     sq_create_pq_nxt = sq_create_pq_r;
     cq_create_nxt    = 1'b0;
@@ -173,54 +294,28 @@ module sqs_vqm_qtbl
     adm_sq_pend_nxt  = adm_sq_pend_r;
     adm_cq_pend_nxt  = adm_cq_pend_r;
 
-    // done first
-    if (done_sq_gone) begin
-      sq_live_nxt[i_done_pq]  = 1'b0;
-      sq_del_nxt[i_done_pq]   = 1'b0;
-      sq_dying_nxt[i_done_pq] = 1'b0;
-    end
-    if (done_cq_gone) begin
-      cq_live_nxt[i_done_pq]  = 1'b0;
-      cq_dying_nxt[i_done_pq] = 1'b0;
-    end
-    if (done_cq_back) begin
-      cq_dying_nxt[i_done_pq] = 1'b0;
+    // done, command and queue fault
+    for (int pq = 0; pq < NUM_PQ; pq++) begin
+      sq_live_nxt[pq]  = sq_step_nxt[pq].live;
+      sq_del_nxt[pq]   = sq_step_nxt[pq].del;
+      sq_dying_nxt[pq] = sq_step_nxt[pq].dying;
+      sq_size_nxt[pq]  = sq_step_nxt[pq].size;
+      sq_cq_nxt[pq]    = sq_step_nxt[pq].cq;
+      cq_live_nxt[pq]  = cq_step_nxt[pq].live;
+      cq_dying_nxt[pq] = cq_step_nxt[pq].dying;
+      cq_size_nxt[pq]  = cq_step_nxt[pq].size;
     end
 
-    // then the command handed over
+    // create pulses
     if (i_cmd_fire && cmd_applied) begin
-      case (i_cmd_op)
-        OP_CREATE_SQ: begin
-          sq_live_nxt[i_cmd_pq]  = 1'b1;
-          sq_del_nxt[i_cmd_pq]   = 1'b0;
-          sq_dying_nxt[i_cmd_pq] = 1'b0;
-          sq_size_nxt[i_cmd_pq]  = i_cmd_size;
-          sq_cq_nxt[i_cmd_pq]    = i_cmd_cq;
-          sq_create_nxt          = 1'b1;
-          sq_create_pq_nxt       = i_cmd_pq;
-        end
-        OP_CREATE_CQ: begin
-          cq_live_nxt[i_cmd_pq]  = 1'b1;
-          cq_dying_nxt[i_cmd_pq] = 1'b0;
-          cq_size_nxt[i_cmd_pq]  = i_cmd_size;
-          cq_create_nxt          = 1'b1;
-          cq_create_pq_nxt       = i_cmd_pq;
-        end
-        OP_DELETE_SQ: begin
-          sq_del_nxt[i_cmd_pq]   = 1'b1;
-          sq_dying_nxt[i_cmd_pq] = 1'b1;
-        end
-        OP_DELETE_CQ: begin
-          cq_dying_nxt[i_cmd_pq] = 1'b1;
-        end
-        default: begin
-        end
-      endcase
-    end
-
-    // queue faults of sqs_eru
-    if (evt_fault && sq_live_nxt[i_evt_qid]) begin
-      sq_dying_nxt[i_evt_qid] = 1'b1;
+      if (i_cmd_op == OP_CREATE_SQ) begin
+        sq_create_nxt    = 1'b1;
+        sq_create_pq_nxt = i_cmd_pq;
+      end
+      if (i_cmd_op == OP_CREATE_CQ) begin
+        cq_create_nxt    = 1'b1;
+        cq_create_pq_nxt = i_cmd_pq;
+      end
     end
 
     // pf admin queues
@@ -228,12 +323,12 @@ module sqs_vqm_qtbl
     // can only coincide with the enable of sqs_eru in a corner.
     if (adm_up) begin
       sq_live_nxt[0]  = 1'b1;
-      sq_del_nxt[0]   = 1'b0;
-      sq_dying_nxt[0] = 1'b0;
+      sq_del_nxt[0]   = '0;
+      sq_dying_nxt[0] = '0;
       sq_size_nxt[0]  = QSIZE_W'(i_adm_sq_size);
       sq_cq_nxt[0]    = '0;
       cq_live_nxt[0]  = 1'b1;
-      cq_dying_nxt[0] = 1'b0;
+      cq_dying_nxt[0] = '0;
       cq_size_nxt[0]  = QSIZE_W'(i_adm_cq_size);
       adm_sq_pend_nxt = 1'b1;
       adm_cq_pend_nxt = 1'b1;
@@ -254,6 +349,7 @@ module sqs_vqm_qtbl
       sq_dying_nxt[0] = 1'b0;
       cq_live_nxt[0]  = 1'b0;
       cq_dying_nxt[0] = 1'b0;
+      cq_size_nxt[0]  = '0;
     end
 
     // queue clear of a controller reset
@@ -263,15 +359,9 @@ module sqs_vqm_qtbl
       sq_dying_nxt    = '0;
       cq_live_nxt     = '0;
       cq_dying_nxt    = '0;
+      cq_size_nxt     = '0;
       adm_sq_pend_nxt = 1'b0;
       adm_cq_pend_nxt = 1'b0;
-    end
-
-    // a CQ that is not live reads as size 0, so it gives no credits
-    for (int pq = 0; pq < NUM_PQ; pq++) begin
-      if (!cq_live_nxt[pq]) begin
-        cq_size_nxt[pq] = '0;
-      end
     end
   end
 
