@@ -82,6 +82,7 @@ module sqs_vqm_csr
   localparam int DBERR_COUNT_W = $clog2(DBERR_DEPTH + 1);
   localparam int PART_W = 8;
   localparam int NUM_PART = CNT_W / PART_W;
+  localparam int NUM_LEAF = 2 ** $clog2(NUM_VF);
 
   // function table words
   typedef enum logic [2:0] {
@@ -99,6 +100,10 @@ module sqs_vqm_csr
   logic                                       awake_r;
   logic                                       ready_r;
   logic     [              9:0]               word_r;
+  logic     [    NUM_COUNT-1:0]               count_word_r;
+  logic     [    NUM_COUNT-1:0]               count_clear;
+  logic     [              4:0]               fw_word_r;
+  logic                                       word_write;
   logic     [             11:0]               offset;
   logic                                       access;
   logic                                       strobe_full;
@@ -128,6 +133,7 @@ module sqs_vqm_csr
   logic     [    NUM_COUNT-1:0][NUM_PART-1:0] full_r;
   logic     [    NUM_COUNT-1:0][NUM_PART-1:0] full_nxt;
   logic     [    NUM_COUNT-1:0][VF_CNT_W-1:0] count_add;
+  logic     [   2*NUM_LEAF-1:1][VF_CNT_W-1:0] fatal_sum;
 
   // doorbell error fifo
   logic                                       dberr_push_ready;
@@ -150,6 +156,26 @@ module sqs_vqm_csr
       if (i_apb_psel && !i_apb_penable) begin
         word_r <= i_apb_paddr[11:2];
       end
+    end
+  end
+
+  // The counter and firmware words are decoded in the setup phase as well,
+  // so that their writes do not wait for the decode of the whole map.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_word_r <= '0;
+      fw_word_r    <= '0;
+    end else if (i_apb_psel && !i_apb_penable) begin
+      for (int c = 0; c < NUM_COUNT; c++) begin
+        count_word_r[c] <= i_apb_paddr[11:5] == REG_COUNT[11:5] && i_apb_paddr[4:2] == 3'(c);
+      end
+      fw_word_r <= {
+        {i_apb_paddr[11:2], 2'b00} == REG_CMD_C,
+        {i_apb_paddr[11:2], 2'b00} == REG_CMD_B,
+        {i_apb_paddr[11:2], 2'b00} == REG_CMD_A,
+        {i_apb_paddr[11:2], 2'b00} == REG_SHN_TIMEOUT,
+        {i_apb_paddr[11:2], 2'b00} == REG_INT_ENABLE
+      };
     end
   end
 
@@ -257,6 +283,8 @@ module sqs_vqm_csr
   assign cfg_write = access && i_apb_pwrite && strobe_full && fn_mapped && writable;
   assign wait_cfg = cfg_write && !i_cfg_done;
   assign write = access && i_apb_pwrite && strobe_full && mapped && writable && !in_fn;
+  assign word_write = access && i_apb_pwrite && strobe_full;
+  assign count_clear = word_write ? count_word_r : '0;
   assign push_refused = offset == REG_CMD_PUSH && !i_push_ready;
 
   assign o_apb_pready = ready_r && !wait_cfg;
@@ -296,16 +324,12 @@ module sqs_vqm_csr
       cmd_a_r       <= '0;
       cmd_b_r       <= '0;
       cmd_c_r       <= '0;
-    end else if (write) begin
-      case (offset)
-        REG_INT_ENABLE: int_enable_r <= i_apb_pwdata[NUM_INT-1:0];
-        REG_SHN_TIMEOUT: shn_timeout_r <= i_apb_pwdata;
-        REG_CMD_A: cmd_a_r <= i_apb_pwdata;
-        REG_CMD_B: cmd_b_r <= i_apb_pwdata;
-        REG_CMD_C: cmd_c_r <= i_apb_pwdata;
-        default: begin
-        end
-      endcase
+    end else if (word_write) begin
+      if (fw_word_r[0]) int_enable_r <= i_apb_pwdata[NUM_INT-1:0];
+      if (fw_word_r[1]) shn_timeout_r <= i_apb_pwdata;
+      if (fw_word_r[2]) cmd_a_r <= i_apb_pwdata;
+      if (fw_word_r[3]) cmd_b_r <= i_apb_pwdata;
+      if (fw_word_r[4]) cmd_c_r <= i_apb_pwdata;
     end
   end
 
@@ -372,11 +396,17 @@ module sqs_vqm_csr
       count_add[c][0] = i_count_pulse[c];
     end
     // a queue clear can end several fatal teardowns at once
-    count_add[CNT_FN_FATAL] = '0;
-    for (int vf = 0; vf < NUM_VF; vf++) begin
-      if (i_vf_fatal_end[vf]) begin
-        count_add[CNT_FN_FATAL] += VF_CNT_W'(1);
-      end
+    count_add[CNT_FN_FATAL] = fatal_sum[1];
+  end
+
+  // the ends are summed in pairs, so that the sum is a tree and not a chain
+  always_comb begin
+    for (int leaf = 0; leaf < NUM_LEAF; leaf++) begin
+      fatal_sum[NUM_LEAF+leaf]    = '0;
+      fatal_sum[NUM_LEAF+leaf][0] = leaf < NUM_VF && i_vf_fatal_end[leaf];
+    end
+    for (int node = NUM_LEAF - 1; node >= 1; node--) begin
+      fatal_sum[node] = fatal_sum[2*node] + fatal_sum[2*node+1];
     end
   end
 
@@ -395,7 +425,9 @@ module sqs_vqm_csr
 
       if (!(&full_r[c])) begin
         count_nxt[c][PART_W-1:0] = low[PART_W-1:0];
-        full_nxt[c][0] = &low[PART_W-1:0];
+        // the low byte ends all ones exactly when it was the complement of
+        // the addend, which needs no carry
+        full_nxt[c][0] = &(count_r[c][PART_W-1:0] ^ PART_W'(count_add[c]));
         for (int part = 1; part < NUM_PART; part++) begin
           if (carry) begin
             count_nxt[c][part*PART_W+:PART_W] = count_r[c][part*PART_W+:PART_W] + 1'b1;
@@ -409,7 +441,7 @@ module sqs_vqm_csr
         end
       end
 
-      if (write && offset[11:5] == REG_COUNT[11:5] && offset[4:2] == 3'(c)) begin
+      if (count_clear[c]) begin
         count_nxt[c] = '0;
         full_nxt[c]  = '0;
       end

@@ -73,94 +73,98 @@ module sqs_vqm_host
   } hw_kind_e;
 
   // decode stage
-  logic                                   dec_valid_r;
-  hw_kind_e                               dec_kind_r;
-  logic     [   FN_W-1:0]                 dec_fn_r;
-  logic     [HADDR_W-1:0]                 dec_addr_r;
-  logic     [       31:0]                 dec_data_r;
+  logic                                    dec_valid_r;
+  hw_kind_e                                dec_kind_r;
+  logic     [    FN_W-1:0]                 dec_fn_r;
+  logic     [  NUM_FN-1:0]                 dec_fn_onehot_r;
+  logic     [ HADDR_W-1:0]                 dec_addr_r;
+  logic     [        31:0]                 dec_data_r;
 
   // translate stage
-  logic                                   trn_valid_r;
-  hw_kind_e                               trn_kind_r;
-  logic     [   FN_W-1:0]                 trn_fn_r;
-  logic     [HADDR_W-1:0]                 trn_addr_r;
-  logic     [       31:0]                 trn_data_r;
-  logic                                   trn_in_range_r;
-  logic     [   PQ_W-1:0]                 trn_pq_r;
-  logic     [ NUM_PQ-1:0]                 trn_pq_onehot_r;
-  logic     [   PQ_W-1:0]                 in_pq;
+  logic                                    trn_valid_r;
+  hw_kind_e                                trn_kind_r;
+  logic     [    FN_W-1:0]                 trn_fn_r;
+  logic     [ HADDR_W-1:0]                 trn_addr_r;
+  logic     [        31:0]                 trn_data_r;
+  logic                                    trn_in_range_r;
+  logic     [    PQ_W-1:0]                 trn_pq_r;
+  logic     [  NUM_PQ-1:0]                 trn_pq_onehot_r;
+  logic     [    PQ_W-1:0]                 in_pq;
+  logic     [    PQ_W-1:0]                 in_fn_base;
+  logic     [PQ_CNT_W-1:0]                 in_fn_count;
 
   // vf registers
-  logic     [ NUM_VF-1:0]                 cc_en_r;
-  logic     [ NUM_VF-1:0][           1:0] cc_shn_r;
-  logic     [ NUM_VF-1:0][ADM_SIZE_W-1:0] asqs_r;
-  logic     [ NUM_VF-1:0][ADM_SIZE_W-1:0] acqs_r;
-  logic     [ NUM_VF-1:0][    ADDR_W-1:0] asq_r;
-  logic     [ NUM_VF-1:0][    ADDR_W-1:0] acq_r;
+  logic     [  NUM_VF-1:0]                 cc_en_r;
+  logic     [  NUM_VF-1:0][           1:0] cc_shn_r;
+  logic     [  NUM_VF-1:0][ADM_SIZE_W-1:0] asqs_r;
+  logic     [  NUM_VF-1:0][ADM_SIZE_W-1:0] acqs_r;
+  logic     [  NUM_VF-1:0][    ADDR_W-1:0] asq_r;
+  logic     [  NUM_VF-1:0][    ADDR_W-1:0] acq_r;
 
   // pointers
-  logic     [ NUM_PQ-1:0][     PTR_W-1:0] sq_tail_r;
-  logic     [ NUM_PQ-1:0][     PTR_W-1:0] cq_head_r;
-  logic                                   head_write_r;
-  logic     [   PQ_W-1:0]                 head_write_pq_r;
-  logic     [  PTR_W-1:0]                 head_write_value_r;
-  logic     [ NUM_PQ-1:0]                 head_write_onehot_r;
-  logic                                   head_forward;
+  logic     [  NUM_PQ-1:0][     PTR_W-1:0] sq_tail_r;
+  logic     [  NUM_PQ-1:0][     PTR_W-1:0] cq_head_r;
+  logic                                    head_write_r;
+  logic     [   PTR_W-1:0]                 head_write_value_r;
+  logic     [  NUM_PQ-1:0]                 head_write_onehot_r;
+  logic                                    head_forward;
+  logic                                    head_forward_r;
 
   // outputs
-  logic                                   hreg_valid_r;
-  logic     [        7:0]                 hreg_addr_r;
-  logic     [       31:0]                 hreg_data_r;
-  logic                                   cqh_valid_r;
-  logic     [   PQ_W-1:0]                 cqh_pq_r;
-  logic     [  PTR_W-1:0]                 cqh_head_r;
-  logic                                   adv_valid_r;
-  logic     [   PQ_W-1:0]                 adv_pq_r;
-  logic     [  PTR_W-1:0]                 adv_delta_r;
-  logic                                   dberr_valid_r;
-  dberr_t                                 dberr_r;
-  logic                                   db_drop_r;
-  logic                                   awake_r;
-  logic                                   ready_r;
+  logic                                    hreg_valid_r;
+  logic     [         7:0]                 hreg_addr_r;
+  logic     [        31:0]                 hreg_data_r;
+  logic                                    cqh_valid_r;
+  logic     [    PQ_W-1:0]                 cqh_pq_r;
+  logic     [   PTR_W-1:0]                 cqh_head_r;
+  logic                                    adv_valid_r;
+  logic     [    PQ_W-1:0]                 adv_pq_r;
+  logic     [   PTR_W-1:0]                 adv_delta_r;
+  logic                                    dberr_valid_r;
+  dberr_t                                  dberr_r;
+  logic                                    db_drop_r;
+  logic                                    awake_r;
+  logic                                    ready_r;
 
   // stage control
-  logic                                   hw_take;
-  logic                                   trn_go;
-  logic                                   trn_free;
-  logic                                   dec_free;
-  logic                                   hreg_free;
-  logic                                   cqh_free;
-  hw_kind_e                               in_kind;
-  logic     [   VQ_W-1:0]                 in_vqid;
+  logic                                    hw_take;
+  logic                                    trn_go;
+  logic                                    trn_free;
+  logic                                    dec_free;
+  logic                                    hreg_free;
+  logic                                    cqh_free;
+  hw_kind_e                                in_kind;
+  logic     [    VQ_W-1:0]                 in_vqid;
 
   // check stage
-  logic     [   VQ_W-1:0]                 chk_vqid;
-  logic     [  PTR_W-1:0]                 chk_value;
-  logic     [   FN_W-1:0]                 chk_vf_fn;
-  logic     [   VF_W-1:0]                 chk_vf;
-  logic                                   chk_db;
-  logic                                   chk_drop;
-  logic                                   chk_bad_reg;
-  logic                                   chk_bad_value;
-  logic                                   chk_sq_write;
-  logic                                   chk_cq_write;
-  logic                                   cq_bad_reg;
-  logic                                   cq_bad_value;
-  logic                                   sel_sq_live;
-  logic     [QSIZE_W-1:0]                 sel_sq_size;
-  logic                                   sel_cq_live;
-  logic     [QSIZE_W-1:0]                 sel_cq_size;
-  logic     [  PTR_W-1:0]                 sel_cq_head;
-  logic     [  PTR_W-1:0]                 sel_cq_tail;
-  logic     [ DIST_W-1:0]                 cq_entries;
-  logic     [ DIST_W-1:0]                 dist_head_value;
-  logic     [ DIST_W-1:0]                 dist_head_tail;
-  logic                                   cq_new;
-  logic     [  PTR_W-1:0]                 cur_head;
-  logic     [  PTR_W-1:0]                 cur_tail;
-  logic                                   past_forward;
-  logic                                   past_table;
-  logic                                   past_tail;
+  logic     [    VQ_W-1:0]                 chk_vqid;
+  logic     [   PTR_W-1:0]                 chk_value;
+  logic     [    FN_W-1:0]                 chk_vf_fn;
+  logic     [    VF_W-1:0]                 chk_vf;
+  logic                                    chk_db;
+  logic                                    chk_drop;
+  logic                                    chk_bad_reg;
+  logic                                    chk_bad_value;
+  logic                                    chk_sq_write;
+  logic                                    chk_cq_write;
+  logic                                    cq_bad_reg;
+  logic                                    cq_bad_value;
+  logic                                    sel_sq_live;
+  logic     [ QSIZE_W-1:0]                 sel_sq_size;
+  logic                                    sel_cq_live;
+  logic     [ QSIZE_W-1:0]                 sel_cq_size;
+  logic     [   PTR_W-1:0]                 sel_cq_head;
+  logic     [   PTR_W-1:0]                 sel_cq_tail;
+  logic     [  DIST_W-1:0]                 cq_entries;
+  logic     [  DIST_W-1:0]                 dist_head_value;
+  logic     [  DIST_W-1:0]                 dist_head_tail;
+  logic     [   PTR_W-1:0]                 head_delta;
+  logic                                    cq_new;
+  logic     [   PTR_W-1:0]                 cur_head;
+  logic     [   PTR_W-1:0]                 cur_tail;
+  logic                                    past_forward;
+  logic                                    past_table;
+  logic                                    past_tail;
 
   // decode
   always_comb begin
@@ -200,20 +204,37 @@ module sqs_vqm_host
       dec_valid_r <= 1'b0;
       dec_kind_r  <= HW_IGNORE;
       dec_fn_r    <= '0;
+      dec_fn_onehot_r <= NUM_FN'(1);
       dec_addr_r  <= '0;
       dec_data_r  <= '0;
     end else if (dec_free) begin
       dec_valid_r <= hw_take;
       dec_kind_r  <= in_kind;
       dec_fn_r    <= i_hw_fn;
-      dec_addr_r  <= i_hw_addr;
-      dec_data_r  <= i_hw_data;
+      for (int f = 0; f < NUM_FN; f++) begin
+        dec_fn_onehot_r[f] <= i_hw_fn == FN_W'(f);
+      end
+      dec_addr_r <= i_hw_addr;
+      dec_data_r <= i_hw_data;
     end
   end
 
   // translate
   assign in_vqid = VQ_W'((dec_addr_r - DB_BASE) >> 3);
-  assign in_pq   = i_fn_base[dec_fn_r] + PQ_W'(in_vqid);
+
+  // The function's range is taken through the registered one-hot number,
+  // because a binary select of every base and count loads each bit of the
+  // number with the whole table.
+  always_comb begin
+    in_fn_base  = '0;
+    in_fn_count = '0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      in_fn_base  = in_fn_base | (i_fn_base[f] & {PQ_W{dec_fn_onehot_r[f]}});
+      in_fn_count = in_fn_count | (i_fn_count[f] & {PQ_CNT_W{dec_fn_onehot_r[f]}});
+    end
+  end
+
+  assign in_pq = in_fn_base + PQ_W'(in_vqid);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -231,7 +252,7 @@ module sqs_vqm_host
       trn_fn_r       <= dec_fn_r;
       trn_addr_r     <= dec_addr_r;
       trn_data_r     <= dec_data_r;
-      trn_in_range_r <= 32'(in_vqid) < 32'(i_fn_count[dec_fn_r]);
+      trn_in_range_r <= 32'(in_vqid) < 32'(in_fn_count);
       trn_pq_r       <= in_pq;
       for (int p = 0; p < NUM_PQ; p++) begin
         trn_pq_onehot_r[p] <= in_pq == PQ_W'(p);
@@ -265,7 +286,7 @@ module sqs_vqm_host
 
   // a CQ created in the check cycle is checked with its new pointers of 0
   assign cq_new = i_cq_create_valid && i_cq_create_pq == trn_pq_r;
-  assign head_forward = head_write_r && head_write_pq_r == trn_pq_r;
+  assign head_forward = head_forward_r;
   assign cur_head = cq_new ? '0 : head_forward ? head_write_value_r : sel_cq_head;
   assign cur_tail = cq_new ? '0 : sel_cq_tail;
   assign cq_entries = DIST_W'(sel_cq_size) + DIST_W'(1);
@@ -274,37 +295,64 @@ module sqs_vqm_host
   assign dist_head_tail = (cur_tail >= cur_head) ? DIST_W'(cur_tail - cur_head)
       : DIST_W'(cur_tail) + cq_entries - DIST_W'(cur_head);
 
-  // A distance from the head is the pointer, lifted by the queue entries when
-  // it lies below the head, less the head modulo 2**DIST_W. Both distances are
-  // compared through the lifted pointers, so that only compares wait for the
-  // head.
+  // Whether a + b + carry >= c, from a carry-save sum, so that only one carry
+  // chain is in the path and no sum is formed ahead of the compare.
+  function automatic logic sum_reaches(logic [PTR_W-1:0] a, logic [PTR_W-1:0] b,
+                                       logic [PTR_W-1:0] c, logic carry);
+    logic [PTR_W-1:0] half_sum;
+    logic [PTR_W-1:0] half_carry;
+    logic [PTR_W+1:0] total;
+    half_sum = a ^ b ^ ~c;
+    half_carry = (a & b) | (a & ~c) | (b & ~c);
+    total = (PTR_W + 2)'(half_sum) + (PTR_W + 2)'({half_carry, 1'b0}) + (PTR_W + 2)'(carry)
+        + (PTR_W + 2)'(1);
+    return total[PTR_W+1] | total[PTR_W];
+  endfunction
+
+  // A distance from the head is the pointer, lifted by the queue entries
+  // (size + 1) when it lies below the head, less the head. The lifted sums
+  // never wrap, so each compare of two distances is a compare of three
+  // operands.
   function automatic logic beyond_tail(logic [PTR_W-1:0] value, logic [PTR_W-1:0] head,
-                                       logic [PTR_W-1:0] tail, logic [DIST_W-1:0] entries);
-    logic [DIST_W-1:0] value_up;
-    logic [DIST_W-1:0] tail_up;
-    logic [       1:0] low;
-    logic              value_past;
-    logic              tail_past;
-    logic              above;
-    value_up = DIST_W'(value) + entries;
-    tail_up = DIST_W'(tail) + entries;
+                                       logic [PTR_W-1:0] tail, logic [QSIZE_W-1:0] size);
+    logic [1:0] low;
+    logic       value_past;
+    logic       tail_past;
+    logic       above;
     low = {value < head, tail < head};
-    value_past = value_up >= DIST_W'(head);
-    tail_past = tail_up >= DIST_W'(head);
+    value_past = !low[1] || sum_reaches(value, size, head, 1'b1);
+    tail_past = !low[0] || sum_reaches(tail, size, head, 1'b1);
     case (low)
-      2'b00:   above = value > tail;
-      2'b01:   above = DIST_W'(value) > tail_up;
-      2'b10:   above = value_up > DIST_W'(tail);
-      default: above = value_up > tail_up;
+      2'b01:   above = !sum_reaches(tail, size, value, 1'b1);
+      2'b10:   above = sum_reaches(value, size, tail, 1'b0);
+      default: above = value > tail;
     endcase
     return (value_past == tail_past) ? above : !value_past;
   endfunction
 
+  // The lifted distance is v + size + ~head + 2 modulo 2**PTR_W, summed
+  // through a carry-save stage.
+  function automatic logic [PTR_W-1:0] head_distance(
+      logic [PTR_W-1:0] value, logic [PTR_W-1:0] head, logic [QSIZE_W-1:0] size);
+    logic [PTR_W-1:0] half_sum;
+    logic [PTR_W-2:0] half_carry;
+    logic [PTR_W-1:0] lifted;
+    half_sum = value ^ size ^ ~head;
+    half_carry = (PTR_W - 1)'((value & size) | (value & ~head) | (size & ~head));
+    lifted = half_sum + {half_carry, 1'b0} + PTR_W'(2);
+    return (value >= head) ? value - head : lifted;
+  endfunction
+
   // The distance check is made for each head it can take, and the pick of the
   // head comes last. A CQ created in this cycle has head and tail 0.
-  assign past_forward = beyond_tail(chk_value, head_write_value_r, sel_cq_tail, cq_entries);
-  assign past_table = beyond_tail(chk_value, sel_cq_head, sel_cq_tail, cq_entries);
+  assign past_forward = beyond_tail(chk_value, head_write_value_r, sel_cq_tail, sel_cq_size);
+  assign past_table = beyond_tail(chk_value, sel_cq_head, sel_cq_tail, sel_cq_size);
   assign past_tail = cq_new ? chk_value != '0 : head_forward ? past_forward : past_table;
+  assign head_delta = cq_new ? chk_value : head_forward ? head_distance(
+      chk_value, head_write_value_r, sel_cq_size
+  ) : head_distance(
+      chk_value, sel_cq_head, sel_cq_size
+  );
 
   // The SQ and CQ checks are kept apart, so that the SQ tail writes never
   // wait for the head distances of the CQ check.
@@ -341,19 +389,21 @@ module sqs_vqm_host
 
   // A CQ head is written to the table in the cycle after its check, which
   // keeps the check off the write enables of every head. The next check takes
-  // the pending head by forwarding.
+  // the pending head by forwarding. A written check always moves the next
+  // doorbell into the check stage, so the forward is known from in_pq.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_write_r <= 1'b0;
+      head_write_r   <= 1'b0;
+      head_forward_r <= 1'b0;
     end else begin
-      head_write_r <= chk_cq_write;
+      head_write_r   <= chk_cq_write;
+      head_forward_r <= chk_cq_write && in_pq == trn_pq_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    head_write_pq_r    <= trn_pq_r;
-    head_write_onehot_r   <= trn_pq_onehot_r;
-    head_write_value_r <= chk_value;
+    head_write_onehot_r <= trn_pq_onehot_r;
+    head_write_value_r  <= chk_value;
   end
 
   always_ff @(posedge i_clk) begin
@@ -391,7 +441,7 @@ module sqs_vqm_host
       end
       adv_valid_r   <= chk_cq_write;
       adv_pq_r      <= trn_pq_r;
-      adv_delta_r   <= PTR_W'(dist_head_value);
+      adv_delta_r   <= head_delta;
       dberr_valid_r <= chk_db && !chk_drop && (chk_bad_reg || chk_bad_value);
       dberr_r.kind  <= chk_bad_reg ? DBERR_INVALID_REG : DBERR_INVALID_VALUE;
       dberr_r.fn    <= trn_fn_r;
