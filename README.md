@@ -236,9 +236,9 @@ known issues).
 
 | sizes (tags/queues/VFs) | size arguments | slack | area | cells | registers |
 | --- | --- | --- | --- | --- | --- |
-| 1024/64/15 | `NUM_TAGS=1024 NUM_IOQ=64 NUM_VF=15` | 6 ps | 15,646.9 um2 | 132,185 | 20,772 |
-| 64/1/1 | `NUM_TAGS=64 NUM_IOQ=1 NUM_VF=1` | 9 ps | 2,037.7 um2 | 15,206 | 3,690 |
-| 4096/128/63 | `NUM_TAGS=4096 NUM_IOQ=128 NUM_VF=63` | 5 ps | 43,144.4 um2 | 377,008 | 52,515 |
+| 1024/64/15 | `NUM_TAGS=1024 NUM_IOQ=64 NUM_VF=15` | 10 ps | 16,840.9 um2 | 148,079 | 21,661 |
+| 64/1/1 | `NUM_TAGS=64 NUM_IOQ=1 NUM_VF=1` | 1 ps | 2,165.4 um2 | 16,854 | 3,748 |
+| 4096/128/63 | `NUM_TAGS=4096 NUM_IOQ=128 NUM_VF=63` | 1 ps | 46,349.5 um2 | 420,064 | 54,701 |
 
 | sizes (tags/queues/engines) | make command | slack | area | cells | registers | macros |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -362,17 +362,12 @@ release.
   its decision) is taken as unreachable by reading the RTL, with no proof.
   The points not reached are listed in [doc/coverage.rst](doc/coverage.rst).
 - `sqs_vqm` meets 533 MHz at its three shipped sizes only by the layout
-  repair estimate of synthesis (6, 9 and 5 ps). Its netlist as written misses
-  by 179 ps at 1024/64/15, 152 ps at 64/1/1 and 342 ps at 4096/128/63, worst
-  at the deficit tests of the scheduler's function pick, the sizing of a
-  grant into the fetch count, and the turn of the engine commands of
-  `sqs_vqm_fn` (`make synth SYNTH_TOP=sqs_vqm ...`, syn/README.rst). At
-  64/1/1 that is more than the 133 ps listed before the repairs of this
-  release, which those repairs were not to raise. Two attempts at the scheduler's
-  paths and one at the selects of four other units left it there. The
-  written netlist moves by 100 ps and more at units whose RTL did not
-  change, and 110 ps was seen at 64/1/1 on an earlier revision of this
-  release.
+  repair estimate of synthesis (10, 1 and 1 ps). Its netlist as written
+  misses by 178.5 ps at 1024/64/15, 73.0 ps at 64/1/1 and 331.2 ps at
+  4096/128/63, worst at the round-robin mask of the scheduler's queue pick,
+  the doorbell error flag of `sqs_vqm_host`, and the state registers of
+  `sqs_vqm_fn` from the controller state input, which fans out to every VF
+  (`make synth SYNTH_TOP=sqs_vqm ...`, syn/README.rst).
 - After a queue clear the scheduler clamps at zero the counts that returns and
   releases of older grants would take below it. Its assertions on count wraps
   are relaxed from the clear until the next grant.
