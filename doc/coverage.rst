@@ -6,7 +6,7 @@ Line and branch coverage of the RTL of Squaresail-ERU and of the queue manager
 Verilator, which runs the same testbenches as the project simulator. ``make
 coverage`` builds and runs the tests of the test list with coverage on, merges
 what they reached and fails when the line or branch coverage of a unit or of
-the total is below 90 % (the lines of ``sqs_vqm_fn`` below 85 %), when a cover
+the total is below 90 %, when a cover
 bin is neither hit nor excluded, when a build or a test fails, or when an
 exclusion no longer holds. The cover points themselves are described in
 `Verification <verification.rst>`_.
@@ -48,14 +48,14 @@ no points, so it is not counted as a unit. The macro model in
 ``rtl/sqs_model.f`` and the testbenches are not measured.
 
 Every unit and the total are checked against ``COV_MIN`` in lines and in
-branches, except the lines of ``sqs_vqm_fn``, which are held to 85 %.
-Verilator never counts an arm of a function that ends in ``return``, although
-the arm runs, and 9 line points of ``sqs_vqm_fn`` are such arms (the case items
-of ``cause_rank`` and ``end_state``), so the unit cannot reach 90 % of its lines
-in Verilator. The five ``if`` arms of ``first_cause`` are branch points left
-uncounted in the same way, and the branches of the unit reach 90 % without
-them. Once the lines of ``sqs_vqm_fn`` reach ``COV_MIN``, the target fails until
-the exception is removed. The units are taken from the modules declared in the
+branches. Verilator never counts an arm of a function that ends in
+``return``, although the arm runs. The case items of ``cause_rank`` and
+``end_state`` (9 line points of ``sqs_vqm_fn``) and the five ``if`` arms of
+``first_cause`` (branch points) are such arms, so they are listed as not
+reached, and the unit meets ``COV_MIN`` without them. A unit held to a lower
+minimum is listed with its reason in ``dv/coverage.py``, and the target fails
+once such a unit reaches ``COV_MIN`` until the exception is removed. No unit
+is held so at present. The units are taken from the modules declared in the
 two file lists, so a unit with no point in the merged data fails the target, as
 every unit of Squaresail-ERU does in a run of the queue manager's tests alone.
 

@@ -10,10 +10,8 @@ WAIVER_LINE = re.compile(r'^coverage_off\s+-file\s+"([^"]+)"\s+-lines\s+(\d+)(?:
 FIGURE_LINE = re.compile(r"^\s+(\w+)\s*:\s*[0-9.]+%\s*\(\s*(\d+)/\s*(\d+)\)$")
 MODULE_LINE = re.compile(r"^module\s+(\w+)", re.MULTILINE)
 UNITS = ("tag", "qctx", "tdn", "dmq", "rst", "evt", "csr", "eru")
-# Verilator never counts an arm of a function that ends in a return, and the
-# case items of cause_rank and end_state are 9 line points of sqs_vqm_fn, so
-# its lines are held to a lower minimum.
-EXCEPTED = {("sqs_vqm_fn", "line"): (85.0, "9 case items that end in return are never counted")}
+# units held to a lower minimum, as (unit, kind): (minimum, reason)
+EXCEPTED = {}
 TOOL_TIMEOUT = 1800
 
 

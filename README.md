@@ -295,14 +295,14 @@ properties also run as assertions in the simulator.
 
 `make coverage` measures the RTL of both blocks in Verilator over every test
 of the list ([doc/coverage.rst](doc/coverage.rst)) and requires 90% of the
-line and branch points of every unit and of the whole RTL, with 6 exclusions
-and one unit's lines held to 85%, each with its reason. A whole run in the
-`.ci/run` of this release measured 98.1% of the line points (836 of 852) and
-99.0% of the branch points (1,206 of 1,218) as Verilator counts them, with
-every one of the 322 cover bins that are not excluded hit. Squaresail-ERU
-reached 100% in every unit but `sqs_tdn` (97.9% of lines), and the lowest
-units of `sqs_vqm` were `sqs_vqm_fn` (86.8% of lines, 66 of 76, and 94.7% of
-branches) and `sqs_vqm_qtbl` (90.0% of lines). In that run three forms of
+line and branch points of every unit and of the whole RTL, with 6 exclusions,
+each with its reason. A whole run in the `.ci/run` of this release measured
+98.0% of the line points (940 of 959) and 99.1% of the branch points (1,254
+of 1,266) as Verilator counts them, with every one of the 322 cover bins that
+are not excluded hit. Squaresail-ERU reached 100% in every unit but `sqs_tdn`
+(97.9% of lines), and the lowest units of `sqs_vqm` were `sqs_vqm_fn` (91.2%
+of lines, 103 of 113, and 95.2% of branches) and `sqs_vqm_map` (94.4% of
+lines). In that run three forms of
 `vqm_host` and `vqm_map` failed as marked, and every other test passed. The
 coverage run prints the target figures without their bounds, and in
 Verilator `vqm_target_isolation` measured its 99th-percentile latency 10.55%
@@ -439,7 +439,3 @@ release.
   reference model report an `o_cqh` with no valid doorbell, on the RTL before
   the clear rule of the posted tails too. `vqm_cpl_at_clear` stops head
   doorbells before its burst to stay off the case, which is undecided.
-- The lines of `sqs_vqm_fn` are held to 85 % in the coverage check instead
-  of 90 % (86.8 %, 66 of 76, in the last coverage run), because Verilator
-  counts no case item of a function that ends in a return, and 9 of its line
-  points are such items (doc/coverage.rst).
