@@ -319,7 +319,7 @@ waived with its reason. All 60 rows ran in that `.ci/run`: 58 passed
 and the 2 waived rows were skipped.
 
 `.ci/run` runs every target at once under one jobserver. A whole run of this
-release on a clean clone took 1,946 seconds for coverage, test, mutants, lint
+release on a clean clone took 2,104 seconds for coverage, test, mutants, lint
 and elab on 8 cores, with the proofs beside them. `make test` passed all 260
 tests, and the proofs passed. The
 times of each target alone, measured earlier at `JOBS=4` on the shared
@@ -398,7 +398,7 @@ release.
   takes three, and the reference model allows three, so a doorbell taken in
   between is checked against the state the model predicts.
 - CI is aimed at half an hour on 8 cores. A whole `.ci/run` of this release
-  took 1,946 seconds on 8 cores, `make coverage` being the
+  took 2,105 seconds on 8 cores, `make coverage` being the
   longest target. Two attempts were made earlier (coverage builds shared per
   size, then one jobserver over every target).
 - In Verilator, `vqm_host` stops on its check that each VF keeps its own
